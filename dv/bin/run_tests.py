@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Build and run the testbenches listed in dv/**/tests.txt and print a summary."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+VERILATOR = [
+    "verilator", "--binary", "--assert", "--timing", "-j", "2",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+    "--x-initial", "unique", "-O2",
+]
+
+
+def parse_manifest(path):
+    tests = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = {}
+        for token in shlex.split(line):
+            if "=" not in token:
+                sys.exit(f"{path}:{number}: expected key=value, got {token!r}")
+            key, value = token.split("=", 1)
+            fields[key] = value
+        for key in ("name", "top", "filelist"):
+            if key not in fields:
+                sys.exit(f"{path}:{number}: missing {key}=")
+        fields["manifest"] = str(path)
+        tests.append(fields)
+    return tests
+
+
+def find_tests(selection):
+    tests = []
+    for manifest in sorted(ROOT.glob("dv/**/tests.txt")):
+        tests.extend(parse_manifest(manifest))
+    names = [t["name"] for t in tests]
+    dupes = {n for n in names if names.count(n) > 1}
+    if dupes:
+        sys.exit(f"duplicate test names: {sorted(dupes)}")
+    if selection:
+        wanted = set(selection)
+        unknown = wanted - set(names)
+        if unknown:
+            sys.exit(f"unknown tests: {sorted(unknown)}")
+        tests = [t for t in tests if t["name"] in wanted]
+    return tests
+
+
+def run(cmd, cwd, log, timeout):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        except subprocess.TimeoutExpired:
+            out.write(f"timeout after {timeout} s\n")
+            return 124
+    return proc.returncode
+
+
+def run_one(test, build_root, extra_defines, coverage):
+    name = test["name"]
+    work = build_root / name
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    log.write_text("")
+    start = time.time()
+    env_timeout = int(test.get("timeout", "1200"))
+
+    if "gen" in test:
+        gen = [sys.executable if w == "python3" else w for w in shlex.split(test["gen"])]
+        gen = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in gen]
+        if run(gen, work, log, env_timeout) != 0:
+            return name, False, "generator failed", time.time() - start
+
+    cmd = VERILATOR + ["--top-module", test["top"], "-Mdir", str(work / "obj"),
+                       "-o", "sim", "-F", str(ROOT / test["filelist"])]
+    cmd += shlex.split(test.get("vflags", ""))
+    cmd += [f"+define+{d}" for d in extra_defines]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    if run(cmd, work, log, env_timeout) != 0:
+        return name, False, "build failed", time.time() - start
+
+    sim = [str(work / "obj" / "sim")] + shlex.split(test.get("plusargs", ""))
+    if coverage:
+        sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
+    rc = run(sim, work, log, env_timeout)
+    text = log.read_text()
+    ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    if "check" in test and ok:
+        chk = [sys.executable if w == "python3" else w for w in shlex.split(test["check"])]
+        chk = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in chk]
+        ok = run(chk, work, log, env_timeout) == 0
+    reason = "" if ok else f"exit {rc}, see {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
+    return name, ok, reason, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--known-fail", default=str(ROOT / "dv" / "known_failures.txt"))
+    args = parser.parse_args()
+
+    tests = find_tests(args.tests)
+    if args.list:
+        for t in tests:
+            print(t["name"])
+        return 0
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    known = set()
+    kf = pathlib.Path(args.known_fail)
+    if kf.exists():
+        for line in kf.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                known.add(line.split()[0])
+
+    build_root = pathlib.Path(args.build)
+    build_root.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage) for t in tests]
+        for fut in concurrent.futures.as_completed(futures):
+            name, ok, reason, secs = fut.result()
+            tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
+            print(f"{tag:10s} {name:40s} {secs:7.1f} s {reason}", flush=True)
+            results.append((name, ok))
+
+    passed = sum(1 for _, ok in results if ok)
+    failed = sum(1 for n, ok in results if not ok and n not in known)
+    known_failed = sum(1 for n, ok in results if not ok and n in known)
+    if known_failed:
+        print(f"{known_failed} known failures listed in {kf.relative_to(ROOT)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
