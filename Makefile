@@ -1,0 +1,53 @@
+# Gunnel-GNSS baseband: lint, tests and the implementation flow.
+
+PYTHON ?= python3
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+
+TOP := gnl_top
+FILELIST := rtl/gnl.f
+
+# Shipped builds: the full default and the L1-only part
+BUILDS := default l1only
+PARAMS_default :=
+PARAMS_l1only := -GEN_L5=0 -GEN_MPMON=0
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab coverage formal mutants synth pnr clean help
+
+all: lint test elab
+
+help:
+	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make test      unit and top-level tests"
+	@echo "make elab      structural checks of both builds after elaboration"
+	@echo "make coverage  line and branch coverage of the test suite"
+	@echo "make formal    SymbiYosys proofs at 4 lanes and 3 channels"
+	@echo "make mutants   the mutant table against its tests"
+	@echo "make synth     full-size synthesis and timing"
+	@echo "make pnr       layout at 32 lanes and 8 channels"
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F $(FILELIST) $(PARAMS_$$b); \
+	done
+
+# slang runs with its default warning set and treats every warning as an error
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang: $$b"; \
+	  slang --top $(TOP) -F $(FILELIST) $(PARAMS_$$b) -Werror --quiet; \
+	done
+
+test:
+	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests
+
+test-%:
+	$(PYTHON) dv/bin/run_tests.py --build $(BUILD_DIR)/tests $*
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+include tools/tools.mk

@@ -1,0 +1,35 @@
+# Timing constraints for gnl_top (times in ps, the ASAP7 library unit)
+
+set core_period 2036
+set sample_period 24438
+
+create_clock -name core_clk -period $core_period [get_ports i_core_clk]
+create_clock -name sample_clk -period $sample_period [get_ports i_sample_clk]
+
+# The two clocks have no phase relation, every crossing goes through a synchronizer or the FIFO
+set_clock_groups -asynchronous -group {core_clk} -group {sample_clk}
+
+set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty 100 [get_clocks sample_clk]
+
+# Core-domain ports: AXI and the two outputs, 30% of the period outside the block
+set core_in [get_ports {i_s_axil_* i_m_axi_*}]
+set core_out [get_ports {o_s_axil_* o_m_axi_* o_irq o_pps}]
+set_input_delay -clock core_clk -max [expr 0.3 * $core_period] $core_in
+set_input_delay -clock core_clk -min 20 $core_in
+set_output_delay -clock core_clk -max [expr 0.3 * $core_period] $core_out
+set_output_delay -clock core_clk -min -20 $core_out
+
+# Sample-domain ports: ADC data, time mark and the AGC words
+set sample_in [get_ports {i_l1_i* i_l1_q* i_l5_i* i_l5_q* i_time_mark}]
+set sample_out [get_ports {o_agc_l1* o_agc_l5*}]
+set_input_delay -clock sample_clk -max [expr 0.3 * $sample_period] $sample_in
+set_input_delay -clock sample_clk -min 200 $sample_in
+set_output_delay -clock sample_clk -max [expr 0.3 * $sample_period] $sample_out
+set_output_delay -clock sample_clk -min -200 $sample_out
+
+# Both resets enter through two-flop synchronizers, so their arrival time is free
+set_false_path -from [get_ports {i_core_rst_n i_sample_rst_n}]
+
+set_load 5 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
