@@ -1,0 +1,265 @@
+Library wrappers
+================
+
+Every RAM, clock gate, synchronizer and clock-domain FIFO in Gunnel-GNSS sits
+behind one of the ``gnl_`` wrappers in ``rtl/lib``. Units never instantiate a
+PDK cell or macro directly, so the design can move to another library by
+changing these files alone. Every wrapper resets synchronously with an
+active-low reset that is already synchronized to its own clock.
+
+RAMs
+----
+
+``gnl_ram_1p`` is a one-port RAM and ``gnl_ram_1r1w`` has one write port and
+one read port on a single clock. In both, the read data appears on ``o_rdata``
+the cycle after the read and stays there until the next read. A write does not
+disturb ``o_rdata``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Parameters
+     - Ports
+   * - gnl_ram_1p
+     - WIDTH, DEPTH
+     - i_clk, i_en, i_we, i_addr, i_wdata, o_rdata
+   * - gnl_ram_1r1w
+     - WIDTH, DEPTH
+     - i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr, o_rdata
+
+Reading the address that ``gnl_ram_1r1w`` writes in the same cycle is illegal
+and an assertion fires, because the register-file macro does not define the
+result. Designs must keep the two apart, for example by forwarding the written
+word. An address at or above DEPTH also fires an assertion.
+
+Simulation and lint use the behavioural model inside each wrapper. When the
+macro ``GNL_ASAP7_MACROS`` is defined and WIDTH x DEPTH exceeds 4,096 bits, the
+wrapper tiles ASAP7 macros instead. Smaller arrays stay as flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Macro
+   * - one port, WIDTH above 64, DEPTH up to 64
+     - fakeram7_64x256
+   * - one port, WIDTH above 64, DEPTH above 64
+     - fakeram7_256x256
+   * - one port, WIDTH up to 64, DEPTH above 256
+     - fakeram7_2048x39
+   * - one port, WIDTH up to 64, DEPTH up to 256
+     - fakeram7_256x32
+   * - 1R1W
+     - fakeregfile_128x64
+
+The word is padded up to a whole number of macro columns, and the depth is split
+into banks selected by the upper address bits. The bank of a read is registered
+so the right bank drives ``o_rdata`` in the next cycle, and the wrapper keeps a
+copy of the last read word because the macros drive their outputs after a write
+too. For example the 1,280 x 256 snapshot becomes five banks of one
+fakeram7_256x256 each.
+
+Synchronizers and delay
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Parameters
+     - Behaviour
+   * - gnl_rst_sync
+     - none
+     - Two flops carry ``i_rst_n`` into ``i_clk``. Assertion and release both take two edges, so ``i_rst_n`` must be held for at least two edges. The flops have no reset because they carry the reset.
+   * - gnl_sync_bit
+     - STAGES (2), RESET_VAL (0)
+     - STAGES flops in series, reset to RESET_VAL.
+   * - gnl_delay
+     - WIDTH, DEPTH
+     - DEPTH flops per bit, reset to zero. DEPTH = 0 is a wire.
+   * - gnl_clk_gate
+     - none
+     - Latch-based gate. The enable ``i_en | i_test_en`` is latched while ``i_clk`` is low and ANDed with the clock. This latch is the only one in the design.
+
+Word synchronizer
+-----------------
+
+``gnl_sync_req_ack`` carries a WIDTH-bit word from ``i_src_clk`` to
+``i_dst_clk`` with a four-phase handshake, so the destination always sees a
+whole word. The source loads ``i_src_data`` into a holding register when
+``i_src_valid`` is high and ``o_src_busy`` is low, and raises its request. The
+destination synchronizes the request through two flops, loads the held word
+into ``o_dst_data`` on its rising edge and pulses ``o_dst_valid`` for one cycle.
+Its registered request is the acknowledge. The source drops its request when
+the acknowledge arrives, and ``o_src_busy`` falls when the acknowledge has
+fallen again. ``i_src_valid`` must not be raised while ``o_src_busy`` is high,
+and an assertion checks this. ``o_dst_data`` changes only with
+``o_dst_valid`` or a destination reset, which clears it.
+
+A round trip takes about two destination edges and two source edges for each
+phase. A source that wants to send continuously can tie ``i_src_valid`` to
+``!o_src_busy``, which is what gnl_fe does with the AGC words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect on a word in flight
+   * - source alone
+     - The word is delivered whole or not at all. The holding register has no reset, so it cannot change under the destination. After the reset the source stays busy until it has seen the acknowledge low, because the acknowledge synchronizer resets to one.
+   * - destination alone
+     - ``o_dst_data`` clears. If the source has not yet seen the acknowledge, the destination takes the same word again after its reset.
+
+Asynchronous FIFO
+-----------------
+
+``gnl_async_fifo`` holds 16 entries of WIDTH bits plus a lost bit in flops
+written by the write clock. The pointers are five bits wide and cross in Gray
+code. The write side compares its Gray pointer with the synchronized read
+pointer for full, and the read side compares for empty. Entry storage is read
+combinationally through the read pointer, so ``o_rd_data`` is valid whenever
+``o_rd_valid`` is high, and ``i_rd_ready`` pops it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Domain
+     - Meaning
+   * - i_wr_valid, i_wr_data
+     - write
+     - Offered word.
+   * - o_wr_ready
+     - write
+     - The word is taken this cycle.
+   * - o_wr_overflow
+     - write
+     - The word is dropped because the FIFO is full.
+   * - o_wr_run
+     - write
+     - The write side is out of reset and the reset handshake has closed.
+   * - o_rd_valid, o_rd_data
+     - read
+     - Oldest entry, first-word fall-through.
+   * - o_rd_lost
+     - read
+     - The entry follows one or more dropped words.
+   * - i_rd_ready
+     - read
+     - Pop the entry.
+   * - o_rd_restart
+     - read
+     - One-cycle pulse when a handshake started by the write side has closed.
+
+Overflow is never silent. A word offered while ``o_wr_run`` is high and the
+FIFO is full is dropped, and the next word accepted carries the lost bit. The
+bit is cleared by that entry and by any FIFO reset.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+The FIFO is always reset as a whole. Resetting one pointer alone would leave
+the other side computing a wrong fill level (write pointer at 0, read pointer
+at 9, 23 entries) and reading stale words. The two sides therefore run a
+request and acknowledge on three levels: ``wr_req`` from the write side, and
+``rd_req`` and ``rd_ack`` from the read side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - State
+     - Behaviour
+     - Leaves when
+   * - write
+     - WR_REQ
+     - Pointer is 0, ``wr_req`` high, no word accepted.
+     - ``rd_ack`` is seen high.
+   * - write
+     - WR_RELEASE
+     - ``wr_req`` low, no word accepted.
+     - ``rd_ack`` is seen low.
+   * - write
+     - WR_RUN
+     - Words accepted.
+     - ``rd_req`` is seen high, which clears the pointer and returns to WR_REQ.
+   * - read
+     - RD_WAIT
+     - Pointer is 0, ``rd_req`` high, nothing offered.
+     - ``wr_req`` is seen high.
+   * - read
+     - RD_ACK
+     - Pointer is 0, ``rd_ack`` high, nothing offered.
+     - ``wr_req`` is seen low.
+   * - read
+     - RD_RUN
+     - Entries offered.
+     - ``wr_req`` is seen high, which clears the pointer and goes to RD_ACK.
+
+A write reset enters WR_REQ and a read reset enters RD_WAIT. A read reset
+therefore reaches the write side through ``rd_req``, which stays high until
+the write side has answered, so even a one-cycle read reset is never missed.
+The write side discards every word until both sides are out of reset and the
+handshake has closed. Neither side moves a word while its own reset is
+asserted, and ``o_wr_ready`` and ``o_rd_valid`` are gated by the reset inputs
+so even the first cycle of a reset transfers nothing.
+
+Each side clears its Gray pointer in the same cycle as it raises its request,
+which is the only time a pointer moves by more than one bit. The pointers pass
+through three synchronizer flops and the request levels through two, and each
+side gates its port with the synchronized request of the other side. A pointer
+cleared by a reset is therefore never used before the request that explains
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What the FIFO does
+   * - write side alone
+     - Entries still in the FIFO may be read until the read side sees ``wr_req``, then the read side clears its pointer. All words the write side offers until the handshake closes are dropped without the lost bit. ``o_rd_restart`` pulses when the read side goes back to RD_RUN.
+   * - read side alone
+     - The write side sees ``rd_req``, clears its pointer and drops every word until the handshake closes. Entries not yet read are lost. ``o_rd_restart`` does not pulse, because the reader was reset anyway.
+   * - both
+     - Same as a read reset.
+
+Assertions check that the fill level never exceeds 16 on either side, that
+no pop happens when empty and no push when full, that each Gray pointer moves
+by at most one bit per cycle outside a reset, and that no port transfers
+during the handshake.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - lib_fifo_wr_third
+     - Write clock at a third of the read clock (30.7 ns and 10 ns), random pops, six resets of each side alone and of both.
+   * - lib_fifo_overflow
+     - Read slower than write (13.7 ns against 10 ns, 40% pops), at least 1,000 drops, each run of drops flagged on the next accepted entry.
+   * - lib_fifo_resets
+     - Thirty resets in mid-traffic, a third each of the write side, the read side and both.
+   * - lib_fifo_rd_fast_resets
+     - Read clock twelve times the write clock, thirty resets.
+   * - lib_req_ack_core_to_sample
+     - 1,500 words from a 2.036 ns clock to a 24.44 ns clock with eight resets.
+   * - lib_req_ack_slow_to_fast
+     - 4,000 words from a 9.1 ns clock to a 2.3 ns clock with eight resets.
+
+The FIFO scoreboard tags every accepted word with its write segment (the
+stretch between two handshakes). Each pop must be the next accepted word of
+the current segment, with the lost bit set exactly when words were dropped
+since the previous accepted one. A new segment may start only after a restart
+pulse or a read reset, and its first pop must be its first accepted word. A
+drop is accepted only when the scoreboard itself holds 16 entries of the
+segment, allowing for pops still crossing to the write side. The word
+synchronizer scoreboard requires every received word to equal a sent one, in
+order, with gaps only after a source reset and repeats only after a
+destination reset.
+
+The macro tiling under ``GNL_ASAP7_MACROS`` is linted with stand-in macro
+models but is not simulated by these tests.
