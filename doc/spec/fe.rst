@@ -1,0 +1,305 @@
+Front end (gnl_fe)
+==================
+
+gnl_fe takes the 4-bit I and Q codes of both bands in the sample clock, carries
+them into the core clock through one asynchronous FIFO, and numbers every
+sample with the 64-bit sample counter SC. In the core domain each band gets DC
+removal, an input histogram that drives an AGC word back to its RF chip, and
+flags for stuck and saturated ADC bits. The FIFO itself is described in the
+library specification.
+
+Sample domain
+-------------
+
+On every rising edge of ``i_sample_clk`` the codes of both bands enter a
+two-stage delay line, and ``i_time_mark`` enters a two-flop synchronizer. The
+mark flag is the rising edge of the synchronized mark, so a long mark pulse
+flags one sample. The delay line matches the synchronizer, so the flag lands
+on the sample taken at the same edge that first saw the mark high. Written
+as edges k of the sample clock, with c[k] and m[k] the codes and mark sampled
+at edge k, the word offered to the FIFO at edge k + 2 is
+
+* codes c[k],
+* tmark = m[k] and not m[k - 1].
+
+A sample reset clears the delay line and the synchronizer, so the values above
+count as zero for edges taken in reset. One word is offered at every edge,
+and the FIFO takes it whenever its write side is running and not full.
+
+The FIFO word holds the L1 codes, the L5 codes and the mark bit (fifo_word_t
+in gnl_pkg). The FIFO adds the lost bit. With EN_L5 = 0 the L5 codes are not
+stored at all.
+
+Core domain
+-----------
+
+The core pops a word when the FIFO offers one and at least three cycles have
+passed since the previous pop. It presents the word two cycles after the pop,
+with ``o_smp_valid`` high for one cycle. Samples are therefore at least three
+core cycles apart, which is the rate gnl_imit and gnl_dec are built for. In the
+product a sample arrives every twelve cycles. With a sample clock faster than a
+third of the core clock the FIFO fills and overflows, and the loss is reported
+as below.
+
+SC counts popped samples. The first sample after a core reset has SC 0, and
+every later sample has the SC of the previous one plus one. ``o_sc`` is the SC
+of the sample presented with ``o_smp_valid``. SC is not reset by a sample reset
+alone, so it keeps counting across the gap.
+
+.. list-table:: Core-side outputs
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - o_smp_valid
+     - One-cycle strobe of a sample.
+   * - o_smp_l1, o_smp_l5
+     - DC-removed sample (iq_t, SMP_W = 10 bits, SMP_FRAC = 4 fractional bits).
+   * - o_sc
+     - SC of the sample, held until the next one.
+   * - o_smp_tmark
+     - The sample carries the time mark.
+   * - o_evt.tmark
+     - Same as o_smp_tmark.
+   * - o_evt.samples_lost
+     - With o_smp_valid. The sample is the first one after samples were dropped in the FIFO.
+   * - o_evt.sample_restart
+     - One-cycle pulse. The sample domain went through reset and the FIFO was reset as a whole.
+   * - o_status[b]
+     - Status of band b (fe_band_status_t).
+   * - o_agc_l1, o_agc_l5
+     - AGC words in the sample domain.
+
+DC removal
+~~~~~~~~~~
+
+Each band and component (I and Q) has its own loop. An ADC code c (-8 to 7)
+enters as x = 16c. The estimate is kept in a signed accumulator A of 25 bits
+with 15 fractional bits below the sample LSB, and A is 0 after a core reset.
+With k = ``i_cfg[b].dc_shift`` and ``>>`` an arithmetic shift (rounding toward
+minus infinity), each sample does
+
+.. code-block:: text
+
+   dc    = A >> 15
+   y     = x - dc                  (output, never saturates)
+   A_new = A + ((x * 2^15 - A) >> k)
+
+The output uses the estimate from before the sample. For k = 0 the loop is off
+and A is held at 0, so y = x. For example, with k = 6, A = 0 and a steady code
+of 3, the first outputs are 48, 48, then 47 once A has passed 2^15.
+
+Both x and dc lie between -128 and 112, so y fits in 10 bits without
+saturation. ``o_status[b].dc_i`` and ``dc_q`` show A >> 15 after the latest
+sample.
+
+Stuck and saturated bits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stuck window ends with every sample whose SC has its low
+``stuck_win_log2`` bits all ones (every sample when the field is 0). Over a
+window the unit records, for each of the eight code bits {I[3:0], Q[3:0]},
+whether it was seen at 0 and at 1, and whether any I or Q code was -8 or +7.
+At the end of the window, which includes the ending sample,
+
+* ``stuck`` bit n is set when code bit n did not take both values (bits 7 to 4 are I[3:0], bits 3 to 0 are Q[3:0]),
+* ``saturated`` is set when a code of -8 or +7 was seen.
+
+Both fields hold until the next window ends and are 0 after a core reset. The
+first window after a reset may be shorter. Windows are aligned to SC, so a gap
+from a sample reset falls inside a window.
+
+Histogram
+~~~~~~~~~
+
+The histogram counts the folded magnitude of the raw codes in eight bins. A
+code c with bits c[3:0] goes to bin c[2:0] when c[3] is 0 and to bin
+~c[2:0] when c[3] is 1, so bins 0 to 7 hold the codes {0, -1}, {1, -2} and so
+on up to {7, -8}. I and Q of a sample are both counted.
+
+gnl_imit returns its blank decision for every sample on ``i_blank[b]`` with
+``i_blank_valid[b]`` exactly BLANK_LAT (2) core cycles after ``o_smp_valid``.
+The raw codes wait in a matching delay line and are counted only then. For
+every window the unit keeps two sets of counts and the number of blanked
+samples B:
+
+* the passed counts take samples whose blank decision is 0,
+* the full counts take every sample.
+
+A histogram window ends with every sample whose SC has its low
+``agc_win_log2`` bits all ones. With W = ``agc_win_log2`` and
+L = ``agc_blank_limit``, the window is published from
+
+* the full counts when B > floor(L x 2^W / 256),
+* the passed counts otherwise.
+
+So L is the largest blanked share of a window, in units of 1/256, for which
+blanked samples stay out of the histogram. The exception exists because a
+strong tone that gets every sample blanked would otherwise leave the
+histogram empty and freeze the AGC at too high a gain. A pulse train of 10%
+duty stays under a limit of 128 (one half), so its pulses never reach the AGC.
+
+Each count saturates at 65,535. This matters only for W = 15, where one bin can
+receive 65,536 codes. The published ``hist`` holds until the next window ends
+and is 0 after a core reset.
+
+AGC
+~~~
+
+The AGC word is a gain code from 0 to 255, where a larger word means more
+gain. When ``agc_en`` is 0 the word follows ``agc_manual``. When ``agc_en`` is
+1 the word is stepped once per published window, using the published
+histogram h:
+
+.. code-block:: text
+
+   metric = h[4] + h[5] + h[6] + h[7]
+   metric > agc_target : word = max(word - agc_step, 0)
+   metric < agc_target : word = min(word + agc_step, 255)
+   otherwise           : word unchanged
+
+The word is 0 after a core reset and starts from its current value when
+``agc_en`` is set. ``o_status[b].agc_word`` shows it. The core resends the word
+to the sample domain through gnl_sync_req_ack whenever the crossing is free, so
+``o_agc_l1`` and ``o_agc_l5`` always change as whole words, follow the core
+word within about ten sample clocks, and are 0 after a sample reset until the
+next word arrives.
+
+Latencies
+~~~~~~~~~
+
+Counted in core cycles from ``o_smp_valid`` of the sample that ends a window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Cycle
+   * - stuck, saturated, dc_i, dc_q
+     - 0 (stuck, saturated), 1 (dc)
+   * - hist
+     - BLANK_LAT + 2
+   * - agc_word
+     - BLANK_LAT + 5
+
+Verification only compares the sequence of values, so these figures are given
+for software that polls the status.
+
+Configuration and status
+------------------------
+
+.. list-table:: fe_band_cfg_t
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - dc_shift
+     - 4
+     - DC loop shift k, 0 turns DC removal off.
+   * - agc_en
+     - 1
+     - 1 runs the AGC loop, 0 drives agc_manual.
+   * - agc_manual
+     - 8
+     - AGC word while agc_en is 0.
+   * - agc_win_log2
+     - 4
+     - Histogram window of 2^W samples.
+   * - agc_target
+     - 16
+     - Target for the count of the upper four bins.
+   * - agc_step
+     - 3
+     - AGC step per window.
+   * - agc_blank_limit
+     - 8
+     - Largest blanked share of a window, in 1/256, below which blanked samples are left out.
+   * - stuck_win_log2
+     - 4
+     - Stuck and saturation window of 2^n samples.
+
+.. list-table:: fe_band_status_t
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - agc_word
+     - 8
+     - Core-side AGC word.
+   * - hist
+     - 8 x 16
+     - Published histogram, hist[n] is bin n.
+   * - stuck
+     - 8
+     - Bits that did not toggle in the last stuck window.
+   * - saturated
+     - 1
+     - A code of -8 or +7 was seen in the last stuck window.
+   * - dc_i, dc_q
+     - 10 each
+     - DC estimates, same scale as the samples.
+
+Resets and events
+-----------------
+
+Each domain resets on its own synchronized reset. No port accepts a transfer
+while the logic behind it is in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Result
+   * - sample alone
+     - The FIFO is reset as a whole and words already in it may still be popped until the core side sees the request. Samples taken until the handshake closes are lost. The core keeps running, SC, DC, histogram and AGC state are kept, and ``o_evt.sample_restart`` pulses once when the FIFO runs again. The lost samples are not counted in SC.
+   * - core alone
+     - Every core register clears, SC starts at 0 again and the FIFO is reset as a whole. The first sample after the handshake has SC 0. No sample_restart event.
+   * - both
+     - As a core reset.
+
+The time mark flag travels with its sample, so its SC is exact to one sample.
+A mark on a sample that is dropped by an overflow or a reset is lost with it.
+``o_evt.samples_lost`` marks the first sample after a run of overflow drops and
+never marks samples discarded by a reset, which sample_restart covers.
+
+EN_L5 = 0 removes every L5 register and the L5 AGC crossing. The L5 ports
+stay, the L5 outputs and status are 0, and the L5 configuration and blank
+inputs are ignored.
+
+Verification
+------------
+
+The testbench (``dv/unit/fe/tb_fe.sv``) drives bell-shaped random codes with a
+DC offset, one L1 I bit stuck at 0 for the first half of the run, time marks
+every 777 sample edges, and a blanker stand-in that answers BLANK_LAT cycles
+after every sample. It logs the ADC inputs, the words the FIFO accepts and
+pops, every output sample and every status change. ``fe_model.py`` is written
+from this specification and checks that each accepted word equals the delayed
+input, that pops follow pushes except across a whole-FIFO reset, that the lost
+bit marks exactly the overflow gaps, and then recomputes SC, the DC-removed
+samples, the time marks, and the sequences of dc, stuck, saturated, hist and
+AGC values for each core-reset epoch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - fe_basic
+     - 40,000 samples at 6.9 ns against 2.036 ns, AGC running.
+   * - fe_blank_storm
+     - Every fourth stretch of 700 samples is fully blanked, so windows use the all-samples rule.
+   * - fe_sample_reset
+     - Sample reset alone in mid-traffic, one sample_restart event, SC continues.
+   * - fe_core_reset
+     - Core reset alone in mid-traffic, SC restarts at 0 on the first sample after it.
+   * - fe_both_resets
+     - A core reset and later a sample reset, windows of 16 and 64 samples.
+   * - fe_overflow
+     - Sample clock at 5 ns, faster than a third of the core clock, so samples_lost events appear.
+   * - fe_real_rate
+     - Twelve core cycles per sample, DC removal off, manual AGC.
+   * - fe_l1_only
+     - EN_L5 = 0, dc_shift = 15, windows of 2^15 samples.

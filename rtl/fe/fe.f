@@ -1,0 +1,2 @@
+gnl_fe_band.sv
+gnl_fe.sv
