@@ -1,0 +1,2 @@
+gnl_imit_notch.sv
+gnl_imit.sv
