@@ -1,0 +1,249 @@
+// Unit testbench for gnl_code: chip service traffic, code memory and loads.
+module tb_code;
+  import gnl_pkg::*;
+
+  localparam int unsigned NUM_CH = 8;
+  localparam int unsigned CODE_CHIPS = 1023;
+  localparam int unsigned NUM_CFG = 11;
+  localparam int unsigned WATCHDOG = 400000;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   cmem_we = 1'b0;
+  logic      [      11:0] cmem_addr = '0;
+  logic      [      31:0] cmem_wdata = '0;
+  logic                   ccfg_we = 1'b0;
+  logic      [  CH_W-1:0] ccfg_ch = '0;
+  code_cfg_t              ccfg = '0;
+  logic                   load_valid = 1'b0;
+  code_cfg_t              load_code = '0;
+  logic                   load_done;
+  logic                   cbuf_we;
+  logic      [CHIP_W-1:0] cbuf_addr;
+  logic                   cbuf_chip;
+  chip_req_t              chip_req = '0;
+  logic                   chip_valid;
+  logic      [       1:0] chips;
+
+  always #1 clk = !clk;
+
+  gnl_code #(
+      .NUM_CH    (NUM_CH),
+      .CODE_CHIPS(CODE_CHIPS)
+  ) dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cmem_we   (cmem_we),
+      .i_cmem_addr (cmem_addr),
+      .i_cmem_wdata(cmem_wdata),
+      .i_ccfg_we   (ccfg_we),
+      .i_ccfg_ch   (ccfg_ch),
+      .i_ccfg      (ccfg),
+      .i_load_valid(load_valid),
+      .i_load_code (load_code),
+      .o_load_done (load_done),
+      .o_cbuf_we   (cbuf_we),
+      .o_cbuf_addr (cbuf_addr),
+      .o_cbuf_chip (cbuf_chip),
+      .i_chip_req  (chip_req),
+      .o_chip_valid(chip_valid),
+      .o_chips     (chips)
+  );
+
+  code_cfg_t                   cfg_table           [   NUM_CFG];
+  logic                        cbuf                [CODE_CHIPS];
+  int                          errors = 0;
+  int                          chip_checks = 0;
+  int                          load_checks = 0;
+  int                          cycle = 0;
+
+  // Expected chips, CHIP_LAT cycles after each request
+  logic      [CHIP_LAT:0]      exp_valid_pipe = '0;
+  logic      [CHIP_LAT:0][1:0] exp_chips_pipe = '0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog expired");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (chip_valid !== exp_valid_pipe[CHIP_LAT]) begin
+        $error("cycle %0d: chip valid %b, expected %b", cycle, chip_valid,
+               exp_valid_pipe[CHIP_LAT]);
+        errors++;
+      end else if (chip_valid) begin
+        chip_checks++;
+        if (chips !== exp_chips_pipe[CHIP_LAT]) begin
+          if (errors < 20) begin
+            $error("cycle %0d: chips %b, expected %b", cycle, chips, exp_chips_pipe[CHIP_LAT]);
+          end
+          errors++;
+        end
+      end
+    end
+    if (cbuf_we) begin
+      cbuf[cbuf_addr] <= cbuf_chip;
+    end
+  end
+
+  // Loads complete in order, each checked against its line
+  int load_file;
+  int load_count;
+  int load_index;
+  string load_bits;
+
+  task automatic read_load();
+    void'($fscanf(load_file, "%h %s\n", load_index, load_bits));
+  endtask
+
+  task automatic check_load();
+    int mismatches;
+    @(posedge clk);
+    mismatches = 0;
+    for (int k = 0; k < CODE_CHIPS; k++) begin
+      if (cbuf[k] !== logic'(load_bits[k] == "1")) begin
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) begin
+      $error("load of configuration %0d: %0d chips differ", load_index, mismatches);
+      errors++;
+    end
+    load_checks++;
+  endtask
+
+  initial begin
+    int cfg_file;
+    int cmem_file;
+    int traffic_file;
+    logic [127:0] cfg_bits;
+    int word;
+    int data;
+    int fields[14];
+
+    cfg_file = $fopen("cfg.hex", "r");
+    cmem_file = $fopen("cmem.hex", "r");
+    traffic_file = $fopen("traffic.txt", "r");
+    load_file = $fopen("loads.txt", "r");
+    if (cfg_file == 0 || cmem_file == 0 || traffic_file == 0 || load_file == 0) begin
+      $error("vector files missing");
+      $display("TEST FAILED");
+      $finish;
+    end
+    for (int k = 0; k < NUM_CFG; k++) begin
+      void'($fscanf(cfg_file, "%h\n", cfg_bits));
+      cfg_table[k] = code_cfg_t'(cfg_bits);
+    end
+    void'($fscanf(load_file, "%d\n", load_count));
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Configuration and code memory, one write a cycle
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ccfg_we <= 1'b1;
+      ccfg_ch <= CH_W'(ch);
+      ccfg    <= cfg_table[ch];
+      @(posedge clk);
+    end
+    ccfg_we <= 1'b0;
+    while ($fscanf(
+        cmem_file, "%h %h\n", word, data
+    ) == 2) begin
+      cmem_we    <= 1'b1;
+      cmem_addr  <= 12'(word);
+      cmem_wdata <= data;
+      @(posedge clk);
+    end
+    cmem_we <= 1'b0;
+    repeat (10) @(posedge clk);
+
+    // Traffic
+    read_load();
+    fork
+      begin
+        while ($fscanf(
+            traffic_file,
+            "%d %h %d %d %d %h %h %d %h %h %d %h %d %d\n",
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5],
+            fields[6],
+            fields[7],
+            fields[8],
+            fields[9],
+            fields[10],
+            fields[11],
+            fields[12],
+            fields[13]
+        ) == 14) begin
+          chip_req.valid   <= fields[0][0];
+          chip_req.ch      <= CH_W'(fields[1]);
+          chip_req.advance <= 2'(fields[2]);
+          chip_req.restart <= fields[3][0];
+          ccfg_we          <= fields[4][0];
+          ccfg_ch          <= CH_W'(fields[5]);
+          ccfg             <= cfg_table[fields[6]];
+          cmem_we          <= fields[7][0];
+          cmem_addr        <= 12'(fields[8]);
+          cmem_wdata       <= fields[9];
+          if (fields[10][0]) begin
+            load_valid <= 1'b1;
+            load_code  <= cfg_table[fields[11]];
+          end else if (load_done) begin
+            load_valid <= 1'b0;
+          end
+          exp_valid_pipe <= {exp_valid_pipe[CHIP_LAT-1:0], fields[12][0]};
+          exp_chips_pipe <= {exp_chips_pipe[CHIP_LAT-1:0], 2'(fields[13])};
+          @(posedge clk);
+        end
+        chip_req <= '0;
+        ccfg_we  <= 1'b0;
+        cmem_we  <= 1'b0;
+        for (int k = 0; k <= CHIP_LAT; k++) begin
+          exp_valid_pipe <= {exp_valid_pipe[CHIP_LAT-1:0], 1'b0};
+          exp_chips_pipe <= {exp_chips_pipe[CHIP_LAT-1:0], 2'b00};
+          @(posedge clk);
+        end
+      end
+      begin
+        // The load started during traffic
+        @(posedge load_done);
+        check_load();
+      end
+    join
+    load_valid <= 1'b0;
+
+    // Quiet loads, the request held until done
+    for (int k = 1; k < load_count; k++) begin
+      read_load();
+      load_valid <= 1'b1;
+      load_code  <= cfg_table[load_index];
+      @(posedge clk);
+      while (!load_done) @(posedge clk);
+      load_valid <= 1'b0;
+      @(posedge clk);
+      check_load();
+    end
+
+    if (chip_checks < 40000 || load_checks != load_count) begin
+      $error("only %0d chip checks and %0d loads", chip_checks, load_checks);
+      errors++;
+    end
+    $display("%0d chip responses and %0d loads checked, %0d errors", chip_checks, load_checks,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
