@@ -1,0 +1,4 @@
+gnl_acq_replica.sv
+gnl_acq_lanes.sv
+gnl_acq_ct.sv
+gnl_acq.sv
