@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Apply each row of mutants.tsv to a copy of the tree and run its tests against it.
+
+A mutant is killed when one of its tests fails in simulation (an assertion,
+a self-check or the testbench's cycle watchdog). A mutant whose copy does not
+build, or whose run hits the wall-clock limit, is counted as not killed.
+Rows of units listed in waived.tsv with a reason are reported but not counted.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ACTIVE = ROOT / "dv" / "mutants" / "active_units.txt"
+WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+
+
+def load_rows():
+    rows = []
+    lines = TABLE.read_text().splitlines()
+    keys = lines[0].split("\t")
+    for line in lines[1:]:
+        if line.strip():
+            rows.append(dict(zip(keys, line.split("\t"))))
+    return rows
+
+
+def run_mutant(row, build):
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = work / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        return row["id"], "stale", "line no longer matches the table"
+    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    target.write_text("".join(text))
+    tests = [t for t in row["tests"].split(",") if t]
+    if not tests:
+        return row["id"], "no-test", "no test named"
+    proc = subprocess.run([sys.executable, "dv/bin/run_tests.py", "--jobs", "2",
+                           "--build", str(work / "build"), *tests],
+                          cwd=work, capture_output=True, text=True)
+    out = proc.stdout
+    if "build failed" in out or "generator failed" in out:
+        return row["id"], "build-error", "the mutant does not build"
+    if proc.returncode != 0 and "FAIL" in out:
+        return row["id"], "killed", ",".join(l.split()[1] for l in out.splitlines() if l.startswith("FAIL"))
+    return row["id"], "survived", "every named test passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    active = set(ACTIVE.read_text().split()) if ACTIVE.exists() else set()
+    waived = {}
+    if WAIVED.exists():
+        for line in WAIVED.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split("\t", 1)
+                waived[ident] = reason
+    rows = [r for r in load_rows() if r["unit"] in active]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, verdict, detail in pool.map(lambda r: run_mutant(r, build), rows):
+            if verdict == "killed":
+                passed += 1
+            elif ident in waived:
+                print(f"waived: {ident}: {waived[ident]}")
+                passed += 1
+            else:
+                failed += 1
+            print(f"{ident:5s} {verdict:12s} {detail}", flush=True)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
