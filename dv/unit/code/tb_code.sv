@@ -55,6 +55,12 @@ module tb_code;
   int                          errors = 0;
   int                          chip_checks = 0;
   int                          load_checks = 0;
+  int                          done_pulses = 0;
+
+  // Every done pulse must answer a load
+  always @(posedge clk) begin
+    if (rst_n && load_done) done_pulses++;
+  end
   int                          cycle = 0;
 
   // Expected chips, CHIP_LAT cycles after each request
@@ -223,16 +229,28 @@ module tb_code;
     join
     load_valid <= 1'b0;
 
-    // Quiet loads, the request held until done
+    // Quiet loads, the request held until done or a single-cycle pulse in turn
     for (int k = 1; k < load_count; k++) begin
       read_load();
       load_valid <= 1'b1;
       load_code  <= cfg_table[load_index];
       @(posedge clk);
+      if (k % 2 == 0) begin
+        load_valid <= 1'b0;
+      end
       while (!load_done) @(posedge clk);
+      // A held request stays up a few cycles past done and must not load twice
+      if (k % 2 == 1) begin
+        repeat (3) @(posedge clk);
+      end
       load_valid <= 1'b0;
       @(posedge clk);
       check_load();
+    end
+
+    if (done_pulses != load_checks) begin
+      $error("%0d done pulses for %0d loads", done_pulses, load_checks);
+      errors++;
     end
 
     if (chip_checks < 40000 || load_checks != load_count) begin
