@@ -18,6 +18,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ACTIVE = ROOT / "dv" / "mutants" / "active_units.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 
 
 def load_rows():
@@ -54,6 +55,12 @@ def run_mutant(row, build):
         return row["id"], "build-error", "the mutant does not build"
     if proc.returncode != 0 and "FAIL" in out:
         return row["id"], "killed", ",".join(l.split()[1] for l in out.splitlines() if l.startswith("FAIL"))
+    if EQUIVALENT.exists() and row["id"] in EQUIVALENT.read_text().split():
+        proof = subprocess.run([sys.executable, "dv/mutants/equiv.py", row["id"],
+                                "--build", str(build / "equiv")], cwd=ROOT, capture_output=True, text=True)
+        if proof.returncode == 0:
+            return row["id"], "equivalent", "survived, proved equivalent to the original"
+        return row["id"], "survived", "survived, and the equivalence proof did not pass"
     return row["id"], "survived", "every named test passed"
 
 
@@ -80,7 +87,7 @@ def main():
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, detail in pool.map(lambda r: run_mutant(r, build), rows):
-            if verdict == "killed":
+            if verdict in ("killed", "equivalent"):
                 passed += 1
             elif ident in waived:
                 print(f"waived: {ident}: {waived[ident]}")
