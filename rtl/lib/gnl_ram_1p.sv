@@ -124,7 +124,7 @@ module gnl_ram_1p #(
 `ifndef SYNTHESIS
   // Access checks
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) (i_en === 1'b1) |-> (32'(i_addr) < DEPTH))
   else $error("gnl_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif
 

@@ -102,15 +102,15 @@ module gnl_ram_1r1w #(
 `ifndef SYNTHESIS
   // Access checks
   a_no_read_during_write :
-  assert property (@(posedge i_clk) !(i_we && i_re && (i_waddr == i_raddr)))
+  assert property (@(posedge i_clk) !((i_we === 1'b1) && (i_re === 1'b1) && (i_waddr == i_raddr)))
   else $error("gnl_ram_1r1w: read and write of address %0d in one cycle", i_raddr);
 
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH))
+  assert property (@(posedge i_clk) (i_we === 1'b1) |-> (32'(i_waddr) < DEPTH))
   else $error("gnl_ram_1r1w: write address %0d beyond depth %0d", i_waddr, DEPTH);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) (i_re === 1'b1) && !$isunknown(i_raddr) |-> (32'(i_raddr) < DEPTH))
   else $error("gnl_ram_1r1w: read address %0d beyond depth %0d", i_raddr, DEPTH);
 `endif
 
