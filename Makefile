@@ -51,3 +51,12 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include tools/tools.mk
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(shell expr $(JOBS) / 2)
+
+coverage:
+	rm -rf $(BUILD_DIR)/cov
+	-$(PYTHON) dv/bin/run_tests.py --coverage --jobs $(JOBS) --build $(BUILD_DIR)/cov
+	verilator_coverage --write-info $(BUILD_DIR)/cov/merged.info $(BUILD_DIR)/cov/*/coverage.dat
+	$(PYTHON) dv/bin/coverage_report.py $(BUILD_DIR)/cov/merged.info

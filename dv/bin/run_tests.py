@@ -69,7 +69,18 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
-def run_one(test, build_root, extra_defines, coverage):
+def portable_flags(flags):
+    """Keep the parameter and define options that every simulator takes."""
+    return [f for f in shlex.split(flags) if f.startswith(("-G", "+define+", "-D"))]
+
+
+def run_other(test, work, log, timeout, template):
+    cmd = shlex.split(template.format(filelist=str(ROOT / test["filelist"]), top=test["top"]))
+    cmd += portable_flags(test.get("vflags", "")) + shlex.split(test.get("plusargs", ""))
+    return run(cmd, work, log, timeout)
+
+
+def run_one(test, build_root, extra_defines, coverage, sim_cmd=None):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
@@ -83,6 +94,16 @@ def run_one(test, build_root, extra_defines, coverage):
         gen = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in gen]
         if run(gen, work, log, env_timeout) != 0:
             return name, False, "generator failed", time.time() - start
+
+    if sim_cmd:
+        rc = run_other(test, work, log, env_timeout, sim_cmd)
+        text = log.read_text()
+        ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+        if "check" in test and ok:
+            chk = [sys.executable if w == "python3" else w for w in shlex.split(test["check"])]
+            chk = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in chk]
+            ok = run(chk, work, log, env_timeout) == 0
+        return name, ok, "" if ok else f"exit {rc}, see {log}", time.time() - start
 
     cmd = VERILATOR + ["--top-module", test["top"], "-Mdir", str(work / "obj"),
                        "-o", "sim", "-F", str(ROOT / test["filelist"])]
@@ -115,6 +136,8 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--sim-cmd", default=os.environ.get("GNL_SIM_CMD"),
+                        help="command template for another simulator, with {filelist} and {top}")
     parser.add_argument("--known-fail", default=str(ROOT / "dv" / "known_failures.txt"))
     args = parser.parse_args()
 
@@ -140,7 +163,7 @@ def main():
     build_root.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage) for t in tests]
+        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage, args.sim_cmd) for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, reason, secs = fut.result()
             tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
