@@ -38,3 +38,10 @@ synth:
 	    -o $$out/$(TOP).v > $$out/synth.log 2>&1 || { tail -20 $$out/synth.log; exit 1; }; \
 	  grep -E 'FLOW-04[0-2]' $$out/synth.log; \
 	done
+
+# The same testbenches in Poppy, four-state, with assertions on
+POPPY_SIM = $(POPPY) sim -F {filelist} --top {top} --seed 1
+
+test-poppy:
+	@command -v $(POPPY) >/dev/null || { echo "test-poppy: $(POPPY) not found"; exit 1; }
+	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests-poppy --sim-cmd '$(POPPY_SIM)'
