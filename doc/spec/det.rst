@@ -1,0 +1,256 @@
+Detection and job control (gnl_det)
+===================================
+
+gnl_det runs one acquisition job at a time. A search job loads the PRN's code,
+sends its passes through gnl_acq and gnl_dfft, and watches the evaluation
+stream to keep the four largest peaks. It then verifies the peaks on fresh
+snapshot milliseconds and hands a verified peak to tracking. This follows the
+parallel search of the paper "Performance of low-complexity code acquisition
+for direct-sequence spread spectrum systems" by Yu and Collings, section 3.1
+(Parallel search structure): maximum selection over all cells at the search
+stage, then A tests at the verification stage that must cross the threshold at
+least B times, with a false-alarm penalty handled by gnl_time. The paper's
+crossing probability for one cell, exp(-R^2 / 2 sigma^2) in its section
+3.2.2 (Conventional correlator detector with frequency offset), is for the
+amplitude. On our power cells it reads exp(-R / 2 sigma^2) at NC = 1.
+
+Jobs
+----
+
+gnl_time offers a job with ``i_job_valid`` and ``i_job`` (``job_issue_t``), and
+``o_job_ready`` is high only while the engine is idle. Every accepted job ends
+in exactly one ``o_res`` (``acq_result_t``), held until ``i_res_ready``. While
+``i_res_ready`` is low the engine waits and takes no new job. ``o_busy`` is high
+from acceptance until the result is taken.
+
+A capture job (kind JOB_CAPTURE) pulses ``o_cap_start`` once ``i_cap_busy`` is
+low and no pass is left in gnl_acq. It ends with ACQ_CAPTURED and
+``capture_sc`` = ``i_cap_sc`` on ``i_cap_done``, or with ACQ_ABORT_RESTART on
+``i_cap_abort``. We keep a snapshot-valid flag. A capture start clears it and
+only a completed capture sets it, and a parity error clears it as well. A
+search that finds the flag clear, or has ``new_capture`` or ``force_capture``
+set, takes a capture first. If that capture aborts, the search ends with
+ACQ_ABORT_RESTART.
+
+Search
+------
+
+After the capture (if any) we pulse ``o_load_valid`` with the job's code and
+wait for ``i_load_done``. A search over bins [start_bin, start_bin +
+bin_count) takes passes = ceil(bin_count / NUM_LANES) passes (none if
+bin_count is 0). Pass p has
+
+- start_bin = (start_bin + p x NUM_LANES) mod 2 CODE_CHIPS,
+- nc_ms = the job's nc_ms, snap_ms = 0, the job's centre_rate,
+- last_pass set only on the last pass, and pass = p.
+
+Passes are offered as soon as gnl_acq takes them (it holds two), so they run
+back to back. When ``o_fl_valid`` has come for every pass (the last
+millisecond of each is accumulated) we pulse ``o_flush``, and the search ends
+when the flush's evaluation has been processed.
+
+Floor and threshold
+-------------------
+
+For each pass the floor sum S and lane count n from gnl_dfft give
+
+  floor = min(((S >> 6) x RECIP(n)) >> 24, 2^32 - 1),
+  RECIP(n) = floor((2^24 + floor(n / 2)) / n) for n >= 1, RECIP(0) = 0
+
+which is the mean cell of the unmasked lanes through a constant table, never a
+divide. The table has NUM_LANES + 1 entries and is built when the design is
+elaborated. The threshold is
+
+  R = min((alpha x floor) >> 12, 2^32 - 1)
+
+with ``alpha`` unsigned Q4.12 (4,096 is 1.0). A cell crosses when it is
+strictly greater than R. The floor includes every lane that gnl_acq did not
+mask, even lanes past bin_count.
+
+The floor and threshold take 8 cycles from ``i_fl_valid``. The evaluation
+stream is delayed by EV_DELAY = 20 cycles before it is compared, which covers
+the arithmetic and the few cycles by which the first evaluated word can lead
+the floor pulse. An assertion checks that every delayed word finds its
+threshold ready. After an abort or a new dwell the words still in the delay
+line are dropped.
+
+Evaluation
+----------
+
+For a search pass a lane is masked when ``i_ev_mask`` is set or when
+p x NUM_LANES + lane >= bin_count. For every unmasked lane we
+
+- add the number of its 64 cells above R to ``crossings``,
+- set ``saturated`` if any of its words has ``i_ev_sat``,
+- take its largest cell as a candidate (the first one in bin order when two
+  are equal), with code bin (pass start + lane) mod 2 CODE_CHIPS and Doppler
+  bin k, and offer it to the peak list. With ``search_thresh_en`` set only a
+  candidate above R is offered.
+
+The peak list has four slots, each holding bin, Doppler, value, and the floor
+and threshold of its pass. It is cleared at the start of every dwell. A
+candidate is near a listed peak when their code bins differ by 0 or 1,
+circularly over 2 CODE_CHIPS bins (bins 2,045 and 0 are neighbours), whatever
+the Doppler bins. Then:
+
+1. If the candidate is near a listed peak, it replaces the lowest-numbered
+   such slot if its value is strictly larger, and is dropped otherwise.
+2. Otherwise it fills the lowest-numbered empty slot.
+3. Otherwise it replaces the slot with the smallest value (the lowest-numbered
+   one on a tie) if its value is strictly larger.
+
+Taking the lane's largest cell first gives the same list as offering all 64
+cells in bin order, because cells of one lane are always near each other.
+
+Verification
+------------
+
+Peaks are verified strongest first (the largest value, the lowest slot on a
+tie), each at most once, and at most ``verify_peaks`` per dwell. The record's
+floor and threshold are those of the first peak picked.
+
+For a picked peak we run A = ``a_tests`` tests of V = ``v_ms`` milliseconds.
+Test t (from 0) is a pass with nc_ms = V, last_pass clear, and a start bin
+that puts the peak's corrected bin b' (below) on lane NUM_LANES / 2, that is
+(b' - NUM_LANES / 2) mod 2 CODE_CHIPS. Its snapshot milliseconds are:
+
+- If nc_ms + A x V <= 20, test t starts at snap_ms = nc_ms + t x V in the
+  search's snapshot. Every peak of the dwell uses these same milliseconds.
+- Otherwise each peak's verification starts with a new capture and test 0 at
+  snap_ms = 0. Each later test follows on the next millisecond, and a test
+  that would run past millisecond 20 takes another capture and starts at 0.
+
+A test crosses when the cell of lane NUM_LANES / 2 and Doppler bin k of that
+test pass is strictly greater than R from the same pass's own floor. After
+the A tests we flush. With at least B = ``b_needed`` crossings the peak is
+verified. Otherwise the next peak is tried. When no peak is left (or
+verify_peaks have been tried), the job re-dwells while attempt + 1 <
+``attempts``: it takes a new capture, increments attempt and searches again
+(the code is still loaded). Without attempts left it ends as ACQ_NOT_FOUND.
+
+Drift correction
+----------------
+
+The signal's code phase moves with its Doppler, by the carrier Doppler / 1540
+chips per second, or 2 bins per chip. Before each test and before a
+hand-off we move the peak's bin by the time elapsed since the dwell's capture,
+whose SC every listed peak shares. With d the peak's Doppler bin (k as a signed
+6-bit number), centre_rate the job's rate, SC_now the latest capture's SC,
+SC_dwell the dwell's capture SC and ms the test's snap_ms (0 for the hand-off):
+
+  F = centre_rate + d x 1,016,800 (cycles per acquisition sample x 2^32)
+
+  G = (F x 43,535) >> 16 (bins per millisecond x 2^30)
+
+  D = min(max(SC_now - SC_dwell, 0), 2^40 - 1)
+
+  E = min(((D x 1,679,380) >> 36) + ms, 2^24 - 1) (milliseconds)
+
+  delta = (E x G + 2^29) >> 30
+
+  b' = (b + delta) mod 2 CODE_CHIPS (a mathematical modulo, so b' >= 0)
+
+All shifts are arithmetic (rounding down). The constants are
+round(2^32 / 4,224), round(2^14 x 2.046e6 / 770,000) and ceil(2^36 / 40,920),
+and E is exact for any SC gap that is a multiple of 40,920 (captures always
+are) below about 45 minutes. The sign is such that a positive Doppler moves
+the peak to higher bins, matching gnl_acq's bin convention. The correction
+uses one shared three-stage multiplier and a compare-and-subtract loop for the
+modulo, about 40 cycles per use.
+
+Hand-off and results
+--------------------
+
+A verified peak ends the job as ACQ_VERIFIED. With ``handoff_en`` set, we first
+present ``o_ho`` (``handoff_t``) until ``i_ho_ready``: job index, handoff_ch,
+the bin corrected to the verifying capture (ms = 0), the Doppler bin, the
+job's centre_rate and code, and snap_sc = the latest capture's SC. The record
+then has handoff = 1, and gnl_time holds it until the channel confirms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - job, tag
+     - Job index and tag.
+   * - status
+     - ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED, ACQ_ABORT_RESTART or
+       ACQ_ABORT_PARITY.
+   * - attempt
+     - The job's attempt number plus the re-dwells in this job.
+   * - saturated
+     - Some unmasked word of the last dwell had a saturated cell, in a
+       search or a test pass.
+   * - handoff
+     - A hand-off was sent.
+   * - capture_sc
+     - SC of the last dwell's capture.
+   * - peaks
+     - The four slots of the last dwell (bin, Doppler, value), zero when
+       empty.
+   * - floor, threshold
+     - Floor and R of the first peak picked, zero if none.
+   * - crossings
+     - Crossing cells of the last dwell's search passes.
+   * - tests_run, tests_passed, peaks_verified
+     - Tests run, tests crossed and peaks tried in the last dwell.
+   * - cycles
+     - Core cycles from acceptance to the record, captures included.
+
+Errors
+------
+
+``i_parity_err`` in any state between acceptance and the record pulses
+``o_acq_abort`` (which clears gnl_acq and gnl_dfft), clears the evaluation
+state and the snapshot-valid flag, waits for gnl_dfft to go idle, and ends the
+job with ACQ_ABORT_PARITY. Its record carries zero peaks and counts.
+
+Ports added to the plan
+-----------------------
+
+``i_fl_valid``, ``i_fl_sum`` and ``i_fl_lanes`` carry the floor sum from
+gnl_dfft. They are needed because the floor of a pass must be known before
+its cells reach the comparison, and the evaluation stream itself only ends
+after the last cell.
+
+Throughput
+----------
+
+The 128-lane harness measures 353,949 cycles for a full-range 10 ms search of
+PRN 7 with one verified peak (A = 3, V = 3), from job acceptance to the record,
+not counting the harness's own snapshot write. The target is 390,000. Each
+search millisecond takes 2,048 cycles, so the 16 passes take 327,680 cycles,
+and the three tests with their flush about 21,500. A second verified peak adds
+about 21,500 more.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - det_model_jobs
+     - gnl_det and gnl_dfft at 8 lanes with a stand-in correlator playing
+       hashed noise and a tone. Ten jobs: a verified peak across the bin wrap
+       with hand-off, a re-dwell, verification with captures and a drifted
+       hand-off bin, capture jobs, a capture abort, a parity abort, the search
+       threshold, weak signals and a masked last pass, and a large negative
+       drift. Every record field except cycles, every hand-off and every pass
+       issued are compared with ``det_model.py``.
+   * - acqh_l128_full
+     - gnl_code, gnl_acq, gnl_dfft and gnl_det at 128 lanes, full-range 10 ms
+       search of a simulated C/A PRN at 47 dB-Hz. Checks the peak against the
+       true cell and the cycle count against 390,000.
+   * - acqh_l8_exact
+     - The same units at 8 lanes over 64 bins across the wrap, compared bit
+       for bit with the correlator model and ``det_model.py``.
+   * - acqh_l8_midbin, acqh_l8_edge, acqh_l8_bitflip
+     - Doppler midway between bins, Doppler at the -15.5 kHz window edge, and
+       a data-bit flip inside a coherent millisecond, each bit for bit and
+       checked for detection.
+   * - acqh_l8_parity
+     - A snapshot parity error during the search, bit for bit, ending in
+       ACQ_ABORT_PARITY.

@@ -1,0 +1,268 @@
+"""Bit-exact NumPy model of gnl_det's evaluation, peak list, verification and drift."""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dfft"))
+import dfft_model as fft  # noqa: E402
+
+NC_FULL = (1 << 32) - 1
+SNAP_MS = 20
+MAX_PEAKS = 4
+ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED = 0x01, 0x02, 0x03
+ACQ_ABORT_RESTART, ACQ_ABORT_PARITY = 0x10, 0x11
+DOPP_BIN_RATE = 1016800
+DRIFT_K = 43535
+MS_RECIP = 1679380
+
+
+def recip(n):
+    return 0 if n == 0 else ((1 << 24) + n // 2) // n
+
+
+def floor_and_threshold(cell_sum, lanes, alpha):
+    floor = min(((cell_sum >> 6) * recip(lanes)) >> 24, NC_FULL)
+    thresh = min((alpha * floor) >> 12, NC_FULL)
+    return floor, thresh
+
+
+def near(bin_a, bin_b, bins):
+    gap = (bin_a - bin_b) % bins
+    return gap in (0, 1, bins - 1)
+
+
+class PeakList:
+    def __init__(self):
+        self.slots = [None] * MAX_PEAKS  # (bin, k, value, floor, thresh)
+
+    def offer(self, cand, bins):
+        bin_, k, value = cand[0], cand[1], cand[2]
+        for i, slot in enumerate(self.slots):
+            if slot is not None and near(bin_, slot[0], bins):
+                if value > slot[2]:
+                    self.slots[i] = cand
+                return
+        empty = [i for i, s in enumerate(self.slots) if s is None]
+        if empty:
+            self.slots[empty[0]] = cand
+            return
+        low = min(range(MAX_PEAKS), key=lambda i: (self.slots[i][2], i))
+        if value > self.slots[low][2]:
+            self.slots[low] = cand
+
+
+def drift_bin(bin_, k, centre_rate, sc_now, sc_ref, ms, bins):
+    d = k - 64 if k >= 32 else k
+    f32 = centre_rate + d * DOPP_BIN_RATE
+    rate = (f32 * DRIFT_K) >> 16
+    dsc = min(max(sc_now - sc_ref, 0), (1 << 40) - 1)
+    elapsed = min(((dsc * MS_RECIP) >> 36) + ms, (1 << 24) - 1)
+    delta = (elapsed * rate + (1 << 29)) >> 30
+    return (bin_ + delta) % bins
+
+
+class PassResult:
+    def __init__(self, cells, masks, floor, thresh, sat_words):
+        self.cells = cells
+        self.masks = masks
+        self.floor = floor
+        self.thresh = thresh
+        self.sat_words = sat_words
+
+
+def run_pass(partial_fn, lanes, bins, start, nc, snap_base, last_pass, alpha):
+    """Accumulate one pass. partial_fn(bin, m_abs) gives (re[31], im[31]), or
+    partial_fn(None, (start, nc, snap_base)) gives arrays [ms][lane][31] for the whole pass."""
+    cells = np.zeros((lanes, 64), dtype=np.int64)
+    # lanes past the last code bin of the search's last pass repeat earlier bins
+    masks = [bool(last_pass) and start + lane >= bins for lane in range(lanes)]
+    whole = getattr(partial_fn, "whole_pass", False)
+    if whole:
+        all_re, all_im = partial_fn(None, (start, nc, snap_base))
+    for ms in range(nc):
+        for lane in range(lanes):
+            b = (start + lane) % bins
+            if whole:
+                re, im = all_re[ms][lane], all_im[ms][lane]
+            else:
+                re, im = partial_fn(b, snap_base + ms)
+            xr, xi = fft.fft64(list(re) + [0] * 33, list(im) + [0] * 33)
+            mag = fft.magnitude(xr, xi)
+            cells[lane] = mag if ms == 0 else fft.nc_add(cells[lane], mag)
+    cell_sum = int(sum(int(cells[l].sum()) for l in range(lanes) if not masks[l]))
+    used = sum(1 for m in masks if not m)
+    floor, thresh = floor_and_threshold(cell_sum, used, alpha)
+    sat = any(not masks[l] and (cells[l] == NC_FULL).any() for l in range(lanes))
+    return PassResult(cells, masks, floor, thresh, sat)
+
+
+def mix_hash(bin_, m_abs, n, seed):
+    h = (bin_ * 2654435761 + m_abs * 40503 + n * 97 + seed) & 0xFFFFFFFF
+    h ^= h >> 15
+    h = (h * 2246822519) & 0xFFFFFFFF
+    h ^= h >> 13
+    return h
+
+
+def tone_table(amp, k, phase):
+    re = [int(np.round(amp * np.cos(2 * np.pi * k * n / 64 + phase))) for n in range(31)]
+    im = [int(np.round(amp * np.sin(2 * np.pi * k * n / 64 + phase))) for n in range(31)]
+    return re, im
+
+
+def make_partials(sig_bin, sig_amp, sig_k, seed, bins):
+    full = tone_table(sig_amp, sig_k, 0.3)
+    half = tone_table(sig_amp / 2, sig_k, 0.3)
+
+    def partial(bin_, m_abs):
+        gap = (bin_ - sig_bin) % bins
+        tone = full if gap == 0 else half if gap in (1, bins - 1) else ([0] * 31, [0] * 31)
+        re, im = [], []
+        for n in range(31):
+            h = mix_hash(bin_, m_abs, n, seed)
+            re.append(max(-512, min(511, (h & 63) - 32 + tone[0][n])))
+            im.append(max(-512, min(511, ((h >> 6) & 63) - 32 + tone[1][n])))
+        return re, im
+    return partial, full, half
+
+
+def capture_sc(count):
+    return 40920 * (count * 1000 + 3)
+
+
+class DetModel:
+    """Job sequencing as seen at gnl_det's ports; acq is the testbench stand-in."""
+
+    def __init__(self, lanes, code_chips):
+        self.lanes = lanes
+        self.bins = 2 * code_chips
+        self.snap_valid = False
+        self.captures = 0
+        self.cap_sc = 0
+        self.dwell_sc = 0
+        self.pass_log = []
+        self.partial_source = None
+
+    def capture(self, abort):
+        self.snap_valid = False
+        if abort:
+            return False
+        self.captures += 1
+        self.cap_sc = capture_sc(self.captures)
+        self.snap_valid = True
+        return True
+
+    def run_job(self, job):
+        rec = dict(job=job["index"], tag=job["tag"], status=ACQ_NOT_FOUND, attempt=job["attempt"],
+                   saturated=0, handoff=0, capture_sc=self.dwell_sc, peaks=[(0, 0, 0)] * 4,
+                   floor=0, threshold=0, crossings=0, tests_run=0, tests_passed=0,
+                   peaks_verified=0)
+        ho = None
+        if job["kind"] == 1:
+            if not self.capture(job["cap_abort"]):
+                rec["status"] = ACQ_ABORT_RESTART
+                return rec, ho
+            self.dwell_sc = self.cap_sc
+            rec.update(status=ACQ_CAPTURED, capture_sc=self.dwell_sc)
+            return rec, ho
+        if not self.snap_valid or job["new_capture"] or job["force_capture"]:
+            if not self.capture(job["cap_abort"]):
+                rec["status"] = ACQ_ABORT_RESTART
+                return rec, ho
+        self.dwell_sc = self.cap_sc
+        if self.partial_source is not None:
+            partial = self.partial_source(self, job)
+        else:
+            partial, _, _ = make_partials(job["sig_bin"], job["sig_amp"], job["sig_k"], job["seed"], self.bins)
+        lanes, bins = self.lanes, self.bins
+        attempt = job["attempt"]
+        while True:
+            rec.update(capture_sc=self.dwell_sc, attempt=attempt)
+            plist = PeakList()
+            crossings = 0
+            saturated = False
+            passes = (job["bin_count"] + lanes - 1) // lanes
+            for p in range(passes):
+                self.pass_log.append(((job["start_bin"] + p * lanes) % bins, job["nc_ms"], 0))
+                if job["parity_at"] == p:
+                    # the stand-in correlator has already taken the next pass into its queue
+                    if p + 1 < passes:
+                        self.pass_log.append(((job["start_bin"] + (p + 1) * lanes) % bins, job["nc_ms"], 0))
+                    self.snap_valid = False
+                    rec.update(status=ACQ_ABORT_PARITY, peaks=[(0, 0, 0)] * 4, floor=0, threshold=0,
+                               crossings=0, tests_run=0, tests_passed=0, peaks_verified=0)
+                    return rec, ho
+                start = (job["start_bin"] + p * lanes) % bins
+                res = run_pass(partial, lanes, bins, start, job["nc_ms"], self.captures * SNAP_MS,
+                               p == passes - 1, job["alpha"])
+                saturated |= res.sat_words
+                for lane in range(lanes):
+                    masked = res.masks[lane] or p * lanes + lane >= job["bin_count"]
+                    if masked:
+                        continue
+                    cells = res.cells[lane]
+                    crossings += int((cells > res.thresh).sum())
+                    k = int(np.argmax(cells))
+                    value = int(cells[k])
+                    if job["search_thresh_en"] and not value > res.thresh:
+                        continue
+                    plist.offer(((start + lane) % bins, k, value, res.floor, res.thresh), bins)
+            tried = set()
+            peaks_done = 0
+            tests_run = tests_passed = 0
+            best = None
+            verified = None
+            fits = job["nc_ms"] + job["a_tests"] * job["v_ms"] <= SNAP_MS
+            while True:
+                order = [i for i in range(4) if plist.slots[i] is not None and i not in tried]
+                if not order or peaks_done >= job["verify_peaks"]:
+                    break
+                pick = max(order, key=lambda i: (plist.slots[i][2], -i))
+                peak = plist.slots[pick]
+                if best is None:
+                    best = peak
+                tried.add(pick)
+                ms = job["nc_ms"]
+                crossed = 0
+                for t in range(job["a_tests"]):
+                    if not fits and (t == 0 or ms + job["v_ms"] > SNAP_MS):
+                        if not self.capture(False):
+                            raise AssertionError
+                        ms = 0
+                    tbin = drift_bin(peak[0], peak[1], job["centre_rate"], self.cap_sc, self.dwell_sc, ms, bins)
+                    start = (tbin - lanes // 2) % bins
+                    self.pass_log.append((start, job["v_ms"], ms))
+                    res = run_pass(partial, lanes, bins, start, job["v_ms"], self.captures * SNAP_MS + ms,
+                                   False, job["alpha"])
+                    saturated |= res.sat_words
+                    tests_run += 1
+                    if res.cells[lanes // 2][peak[1]] > res.thresh:
+                        crossed += 1
+                        tests_passed += 1
+                    ms += job["v_ms"]
+                peaks_done += 1
+                if crossed >= job["b_needed"]:
+                    verified = peak
+                    break
+            rec.update(peaks=[(s[0], s[1], s[2]) if s else (0, 0, 0) for s in plist.slots],
+                       floor=best[3] if best else 0, threshold=best[4] if best else 0,
+                       crossings=crossings, tests_run=tests_run, tests_passed=tests_passed,
+                       peaks_verified=peaks_done, saturated=int(saturated))
+            if verified is not None:
+                rec["status"] = ACQ_VERIFIED
+                if job["handoff_en"]:
+                    rec["handoff"] = 1
+                    ho = dict(job=job["index"], ch=job["handoff_ch"],
+                              code_bin=drift_bin(verified[0], verified[1], job["centre_rate"], self.cap_sc,
+                                                 self.dwell_sc, 0, bins),
+                              dopp=verified[1], snap_sc=self.cap_sc)
+                return rec, ho
+            if attempt + 1 < job["attempts"]:
+                attempt += 1
+                self.capture(False)
+                self.dwell_sc = self.cap_sc
+                continue
+            rec["status"] = ACQ_NOT_FOUND
+            return rec, ho

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Jobs for the detection testbench and the records the model expects."""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import det_model as model  # noqa: E402
+
+LANES = 8
+CODE_CHIPS = 1023
+FIELDS = ["index", "kind", "tag", "centre_rate", "start_bin", "bin_count", "nc_ms", "a_tests", "b_needed",
+          "v_ms", "verify_peaks", "alpha", "search_thresh_en", "new_capture", "handoff_en", "handoff_ch",
+          "attempts", "attempt", "force_capture", "cap_abort", "parity_at", "sig_bin", "sig_amp", "sig_k",
+          "seed"]
+
+
+def job(**kw):
+    base = dict(index=0, kind=0, tag=0x100, centre_rate=0, start_bin=2030, bin_count=40, nc_ms=3, a_tests=3,
+                b_needed=2, v_ms=2, verify_peaks=2, alpha=3 * 4096, search_thresh_en=0, new_capture=0,
+                handoff_en=0, handoff_ch=0, attempts=1, attempt=0, force_capture=0, cap_abort=0, parity_at=-1,
+                sig_bin=5, sig_amp=40, sig_k=61, seed=1)
+    base.update(kw)
+    return base
+
+
+JOBS = [
+    # strong signal across the wrap, verified and handed off
+    job(index=0, tag=0x101, handoff_en=1, handoff_ch=9, centre_rate=9000000),
+    # no signal, two attempts, so a re-dwell on a new capture
+    job(index=1, tag=0x102, sig_amp=0, attempts=2, seed=7),
+    # verification longer than the snapshot: captures during verification and a drifted bin
+    job(index=2, tag=0x103, nc_ms=8, v_ms=5, centre_rate=1700000, handoff_en=1, handoff_ch=3, seed=3,
+        sig_bin=2040, sig_k=0),
+    # plain capture job
+    job(index=3, kind=1, tag=0x104),
+    # parity error in the third pass
+    job(index=4, tag=0x105, parity_at=2, seed=5),
+    # capture that aborts, then a search that must capture again
+    job(index=5, kind=1, tag=0x106, cap_abort=1),
+    job(index=6, tag=0x107, search_thresh_en=1, alpha=60000, sig_amp=0, seed=9),
+    # weak signal, verify two peaks, four listed
+    job(index=7, tag=0x108, sig_amp=9, seed=11, new_capture=1, sig_bin=20, sig_k=30, verify_peaks=2),
+    # last pass runs past the last bin, so its top lanes are masked while the signal sits there
+    job(index=6, tag=0x10a, start_bin=2016, bin_count=32, sig_bin=0, sig_amp=40, seed=17),
+    # large negative drift that wraps the bin
+    job(index=0, tag=0x109, nc_ms=8, v_ms=5, centre_rate=-150000000, seed=13, sig_bin=2040, sig_k=2,
+        force_capture=1, attempt=2, attempts=3),
+]
+
+
+def main():
+    det = model.DetModel(LANES, CODE_CHIPS)
+    with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
+        fj.write(f"{len(JOBS)}\n")
+        for j in JOBS:
+            _, full, half = model.make_partials(j["sig_bin"], j["sig_amp"], j["sig_k"], j["seed"], 2 * CODE_CHIPS)
+            values = [j[f] for f in FIELDS] + full[0] + full[1] + half[0] + half[1]
+            fj.write(" ".join(str(v) for v in values) + "\n")
+            rec, ho = det.run_job(j)
+            peaks = " ".join(f"{b} {k} {v}" for b, k, v in rec["peaks"])
+            fe.write(f"res {rec['job']} {rec['tag']} {rec['status']} {rec['attempt']} {rec['saturated']} "
+                     f"{rec['handoff']} {rec['capture_sc']} {peaks} {rec['floor']} {rec['threshold']} "
+                     f"{rec['crossings']} {rec['tests_run']} {rec['tests_passed']} {rec['peaks_verified']}\n")
+            if ho:
+                fe.write(f"ho {ho['job']} {ho['ch']} {ho['code_bin']} {ho['dopp']} {ho['snap_sc']}\n")
+            for start, nc, snap_ms in det.pass_log:
+                fe.write(f"pass {start} {nc} {snap_ms}\n")
+            det.pass_log = []
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

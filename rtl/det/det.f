@@ -1,0 +1,4 @@
+gnl_det_mul.sv
+gnl_det_eval.sv
+gnl_det_drift.sv
+gnl_det.sv
