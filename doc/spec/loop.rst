@@ -1,0 +1,647 @@
+Loop engine (gnl_loop)
+======================
+
+gnl_loop closes the carrier and code loops of every tracking channel. It is a
+small programmable engine: a sequencer walks a hand-written table of
+micro-operations, one per cycle, on a 48-bit fixed-point datapath with a
+pipelined multiplier, a CORDIC unit, an iterative divider and a base-2
+logarithm. Each channel keeps 32 state words of 48 bits in a one-port RAM.
+The engine runs one task at a time. A task is one of five programs in the
+table (update, reinit, hand-off, seed, status), and it loads the channel's
+state words it needs, computes, stores them back and fires its outputs.
+
+In normal operation gnl_trk hands over one dump per channel per millisecond,
+the update program turns it into new carrier and code rates for the channel
+and a correlation record for gnl_time, and the status program answers the
+host's reads. Hand-offs from acquisition and L5 seeds produce channel starts,
+which gnl_time commits and then reports back as reinits.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``i_dump_valid``, ``i_dump``, ``o_dump_ready``
+     - in
+     - Dumps from gnl_trk, taken in arrival order, one per update task.
+   * - ``o_upd_valid``, ``o_upd``, ``i_upd_ready``
+     - out
+     - New carrier and code rates with the dump's channel and generation.
+   * - ``i_lcfg_we``, ``i_lcfg_ch``, ``i_lcfg``
+     - in
+     - Loop configuration (``loop_cfg_t``) of one channel. Always accepted.
+   * - ``i_reinit_valid``, ``i_reinit_ch``, ``i_reinit_gen``, ``i_reinit_nco``
+     - in
+     - Sent by gnl_time on every NCO commit, start and disable. Always accepted.
+   * - ``i_ho_valid``, ``i_ho``, ``o_ho_ready``
+     - in
+     - Verified peak from gnl_det (``handoff_t``).
+   * - ``i_seed_valid``, ``i_seed``, ``o_seed_ready``
+     - in
+     - L1-to-L5 seed request from gnl_time (``seed_req_t``).
+   * - ``o_start_valid``, ``o_start``, ``i_start_ready``
+     - out
+     - Channel start for gnl_time (``start_req_t``), or a seed refusal.
+   * - ``o_confirm_valid``, ``o_confirm``
+     - out
+     - One pulse when a handed-off channel first declares lock.
+   * - ``o_corr_valid``, ``o_corr``
+     - out
+     - One pulse per dump taken, with the dump, ``locked`` and ``cn0``.
+   * - ``i_stat_req``, ``i_stat_ch``, ``o_stat_valid``, ``o_stat``
+     - in/out
+     - Status read of one channel (``ch_status_t``).
+
+``o_dump_ready``, ``o_ho_ready`` and ``o_seed_ready`` depend on the matching
+valid in the same cycle. ``o_upd`` and ``o_start`` are held until their ready
+is seen. Two fields were added to gnl_pkg for this unit:
+``start_req_t.refused`` and ``ch_status_t.mp_asym``.
+
+Channels ``0`` to ``NUM_L1_CH - 1`` are L1 and the rest are L5 (band 1).
+
+Tasks and ordering
+------------------
+
+When the engine is idle it picks the next task in this priority order:
+
+1. A reinit. ``i_reinit_*`` writes the generation and the two rates into a
+   small RAM and sets a pending flag for the channel, so any number of reinits
+   can arrive back to back. The lowest pending channel is served first, and
+   for a channel reinitialized twice before it is served only the last values
+   count.
+2. A status read. One request may wait. ``i_stat_req`` must not be asserted
+   again before ``o_stat_valid``.
+3. A seed request.
+4. A hand-off.
+5. A dump.
+
+Because a pending reinit always wins over the next dump, every dump taken
+after a reinit sees the new generation. A task that is already running
+finishes first, so an update computed just before a reinit still goes out
+with its old generation, and gnl_trk drops it.
+
+Latency from a request to its output depends on what runs before it. A status
+read waits for any pending reinit and at most one running task (the longest
+is an update of about 600 cycles) and then takes about 60 cycles. A read
+that meets a reinit of its channel therefore returns the state after it.
+
+Reset
+-----
+
+A core reset clears the task in progress, the pending requests and the
+outputs. In the first ``NUM_CH`` cycles after reset the engine clears the
+loop configuration of every channel, one channel per cycle, and
+``i_lcfg_we`` must stay low during that time. Every channel is also marked
+pending with zero values, so the engine then runs the reinit program once per
+channel (gen 0, zero rates, ``sweep`` set), about 85 cycles each. Dumps,
+hand-offs, seeds and status reads wait during this sweep, and are taken
+afterwards. A real ``i_reinit_valid`` that arrives during the sweep replaces
+the zero values of its channel.
+
+Datapath arithmetic
+-------------------
+
+All registers and state words are 48-bit two's complement. The operations
+below are the only ones used, and the algorithm sections name them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Result
+   * - ``sat(x, n)``
+     - ``x`` clamped to ``[-2^(n-1), 2^(n-1) - 1]``
+   * - ``satu(x, n)``
+     - ``x`` clamped to ``[0, 2^n - 1]``
+   * - ``x + y``, ``x - y``
+     - ``sat(x + y, 48)``. Every sum and difference below saturates at 48
+       bits unless it is marked as wrapping.
+   * - ``x << n``
+     - wrapping left shift, the low 48 bits reinterpreted as signed
+   * - ``x >> n``
+     - arithmetic right shift (floor division by ``2^n``)
+   * - ``mul(a, b, s)``
+     - ``sat(floor(a32 * b32 / 2^s), 48)``, where ``a32`` and ``b32`` are the
+       low 32 bits of the operands read as signed
+   * - ``mull(a, b)``
+     - low 48 bits of ``a32 * b32``, read as signed
+   * - ``div(n, d)``
+     - quotient in units of ``2^-16``, see below
+   * - ``atan(x, y)``
+     - angle in units of ``2^-16`` cycle and magnitude, see below
+   * - ``log2(x)``
+     - base-2 logarithm in units of ``2^-16``, see below
+
+Every ``mul`` operand in the programs fits in 32 bits for taps of 24 bits.
+
+Divider
+~~~~~~~
+
+``div(n, d)`` returns 0 if ``d <= 0``. Otherwise let ``a = min(|n|, 2^47 - 1)``.
+If ``a >= d`` the magnitude is ``2^16``. If not, the divisor is normalized:
+``p`` is the position of the leading one of ``d`` (0 to 46) and ``s = 31 - p``.
+For ``s >= 0`` we take ``a' = a * 2^s`` and ``d' = d * 2^s``, and for ``s < 0``
+we take ``a' = floor(a / 2^-s)`` and ``d' = floor(d / 2^-s)``. The magnitude is
+then ``floor(a' * 2^16 / d')``, limited to ``2^16``. The result carries the
+sign of ``n``. The hardware forms the 17 quotient bits by restoring division,
+one bit per cycle, and a division takes 23 cycles from issue to a usable
+result.
+
+For example ``div(1, 3) = 21845`` and ``div(-5, 3) = -65536``.
+
+CORDIC
+~~~~~~
+
+``atan(x, y)`` works in the right half plane, which is what a Costas loop
+wants. If ``x < 0``, both components are negated first (each negation
+saturates at ``2^47 - 1``). If both are then zero, the angle and the magnitude
+are 0. Otherwise:
+
+1. ``p`` is the position of the leading one of ``|x| OR |y|``. If ``p > 21``,
+   ``s = p - 21`` and both components are shifted right by ``s`` (floor).
+   Otherwise both are shifted left by ``21 - p`` and ``s = p - 21`` is negative.
+2. With ``z = 0``, for ``i = 0`` to ``15``: if ``y >= 0`` then
+   ``x, y, z = x + (y >> i), y - (x >> i), z + T[i]``, else
+   ``x, y, z = x - (y >> i), y + (x >> i), z - T[i]``, all updated together.
+   ``T[i] = round(atan(2^-i) / (2 pi) * 2^20)``, which is 131072, 77376,
+   40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
+3. The angle is ``z >> 4`` in units of ``2^-16`` cycle (a quarter cycle is
+   16384).
+4. The magnitude is ``m = floor(x * 39797 / 2^16)``, which removes the CORDIC
+   gain (``39797 = round(2^16 / 1.6467603)``), then ``m * 2^s`` for
+   ``s >= 0`` or ``floor(m / 2^-s)`` for ``s < 0``, limited to ``2^47 - 1``.
+
+The unit is iterative, one iteration per cycle, and also takes 23 cycles.
+
+Logarithm
+~~~~~~~~~
+
+``log2(x)`` is 0 for ``x <= 0``. Otherwise ``p`` is the position of the
+leading one and ``f`` is the 16 bits right below it (zeros fill in when
+``p < 16``), that is ``f = floor(x * 2^(47-p) / 2^31) mod 2^16``. The result
+is ``p * 2^16 + f + C[f >> 10]`` with
+``C[i] = round(2^16 * (log2(1 + (i + 0.5) / 64) - (i + 0.5) / 64))``
+for ``i`` from 0 to 63. The error stays below 0.003 (0.01 dB).
+
+Channel state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Contents
+   * - 0
+     - ``gen``
+     - generation taken from the last reinit
+   * - 1
+     - ``freq``
+     - PLL frequency state, carrier rate times ``2^8``
+   * - 2
+     - ``rate``
+     - last carrier rate sent
+   * - 3
+     - ``cbase``
+     - code rate less the carrier aiding at reinit
+   * - 4
+     - ``dlld``
+     - last DLL discriminator
+   * - 5, 6
+     - ``pi``, ``pq``
+     - last prompt (unwiped)
+   * - 7
+     - ``bin``
+     - position of the next dump modulo 20
+   * - 8
+     - ``sync``
+     - bit 5 bit sync, bits 4:0 edge bin, bit 6 seed pending
+   * - 9 to 11
+     - ``hist``
+     - 24 six-bit counters, bin ``b`` in word ``9 + b / 8`` at bit ``6 (b mod 8)``
+   * - 12 to 14
+     - ``si``, ``sq``, ``wbp``
+     - block sums
+   * - 15
+     - ``mu``
+     - filtered normalized power, ``-1`` before the first block
+   * - 16
+     - ``cn0``
+     - C/N0 in units of ``2^-8`` dB-Hz
+   * - 17
+     - ``lockm``
+     - filtered lock metric
+   * - 18
+     - ``false``
+     - sidelobe flag, sticky until reinit
+   * - 19
+     - ``slips``
+     - half-cycle slip count
+   * - 20 to 22
+     - ``hs``, ``hm``, ``ha``
+     - half-bit sums and the first half's sign
+   * - 23 to 29
+     - ``amp[0..6]``
+     - alpha tracker amplitudes, tap units times ``2^8``
+   * - 30
+     - ``conf``
+     - bit 4 confirmation pending, bit 5 start pending, bits 2:0 job
+   * - 31
+     - ``lastsc``
+     - low 48 bits of the last dump's ``sc``
+
+Units and conventions
+---------------------
+
+The carrier rate is cycles per sample times ``2^32``, signed, at 4.092 Msps
+for L1 and 20.46 Msps for L5. The code rate is chips per sample times ``2^32``,
+unsigned. Nominal code rates are ``2^30`` (L1) and ``2^31`` (L5). We assume the
+tracking streams sit at zero IF, so the carrier rate is the Doppler.
+
+The prompt is tap 3, early tap 2 and late tap 4. We take a positive prompt
+angle to mean the signal leads the NCO (the rate goes up), and a positive DLL
+discriminator to mean the replica lags (the code rate goes up). The dump's
+``sc`` is taken as the SC of the code epoch that ended the dump.
+
+Configuration
+-------------
+
+``loop_cfg_t`` is written per channel at any time and read at the start of
+each task, so a change takes effect from the next dump.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``pll_k1``
+     - PLL proportional gain, rate units per ``2^-16`` cycle of phase error, times ``2^12``
+   * - ``pll_k2``
+     - PLL integral gain into ``freq``, per ``2^-16`` cycle, times ``2^12``
+   * - ``fll_k1``
+     - FLL gain into ``freq``, per ``2^-16`` cycle per millisecond, times ``2^4``
+   * - ``fll_en``
+     - FLL assist on
+   * - ``dll_k1``
+     - DLL gain, code rate units per ``2^-16`` of discriminator, times ``2^12``
+   * - ``alpha_log2``
+     - ``k`` of the alpha trackers, pole ``1 - 2^-k``
+   * - ``lock_thresh``
+     - lock threshold on ``lockm`` (``2^16`` is a perfect lock)
+
+Gains follow from the noise bandwidths. With ``R = 2^32 / fs`` rate units per
+Hz, a second-order PLL of bandwidth ``Bn`` (``w0 = Bn / 0.53``) has
+``pll_k1 = 1.414 w0 R / 16`` and ``pll_k2 = 16 w0^2 T R`` with ``T = 1 ms``.
+A first-order FLL of bandwidth ``Bf`` has ``fll_k1 = 62500 Bf T R``. A
+first-order DLL with an E-L spacing of one chip has a discriminator slope of
+about 4 per chip, and for bandwidth ``Bd`` we use ``dll_k1 = 2^28 Bd T / N``,
+``N`` being the samples per millisecond. At L1 with 15, 5 and 1 Hz this gives
+2625, 13452, 1312 and 66.
+
+Update program
+--------------
+
+The update runs for every dump taken. ``c`` is the channel's state, ``g`` its
+configuration, ``I[k]``, ``Q[k]`` the dump's taps (24-bit signed) and
+``locked(c) = c.lockm > g.lock_thresh``.
+
+Stale and partial dumps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+If ``dump.gen != c.gen`` or ``dump.partial`` is set, nothing changes and no
+update goes out. The correlation record still goes out, with ``locked(c)`` and
+``c.cn0``. Generations compare for equality, so the 4-bit wrap does not
+matter.
+
+Carrier loop
+~~~~~~~~~~~~
+
+.. code-block:: text
+
+   (ep, mp) = atan(I[3], Q[3])
+   cross = mul(c.pi, Q[3], 0) - mul(c.pq, I[3], 0)
+   dot   = mul(c.pi, I[3], 0) + mul(c.pq, Q[3], 0)
+   (ef, -) = atan(dot, cross)
+   c.freq = (c.freq + mul(g.pll_k2, ep, 12)) + (g.fll_en ? mul(g.fll_k1, ef, 4) : 0)
+   r = sat((c.freq >> 8) + mul(g.pll_k1, ep, 12), 32)
+   c.rate = r
+
+``atan`` folds into the right half plane, so both discriminators ignore data
+bit flips. After a reinit the previous prompt is zero and ``ef`` is 0.
+
+Code loop
+~~~~~~~~~
+
+.. code-block:: text
+
+   pe = mul(I[2], I[2], 0) + mul(Q[2], Q[2], 0)
+   pl = mul(I[4], I[4], 0) + mul(Q[4], Q[4], 0)
+   D  = div(pe - pl, pe + pl)
+   aid = mul(r, A, 37)        A = 89246074 (L1) or 1195121335 (L5)
+   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 12), 32)
+   c.dlld = D
+
+``A`` is ``round(2^37 / 1540)`` or ``round(2^37 / 115)``, so ``aid`` is the
+carrier rate scaled to chips. The update sends ``(dump.ch, dump.gen, r mod
+2^32, code)``.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+If ``locked(c)`` (before this dump), bit sync is not yet set, and the sign of
+``I[3]`` differs from the sign of ``c.pi`` (a value is negative when below
+zero), the counter for ``c.bin`` goes up by one. If it reaches 32, bit sync is
+declared with edge ``c.bin`` (``c.sync = 32 + c.bin``), and the block and
+half-bit sums (``si``, ``sq``, ``wbp``, ``hs``, ``hm``, ``ha``) are cleared
+before this dump is added to them.
+
+Position in the bit and NH wipe
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``edge = c.sync mod 32`` and ``ph = (c.bin - edge) mod 20`` (0 to 19). On an L5
+channel with bit sync set, the dump is multiplied by ``-1`` when bit ``ph`` of
+the NH20 code ``0x72B20`` is one (bit 0 is the first NH chip, sequence
+00000100110101001110). That gives ``Iw``, ``Qw``. Elsewhere ``Iw = I[3]`` and
+``Qw = Q[3]``.
+
+Block sums, C/N0 and lock metric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   c.si += Iw;  c.sq += Qw
+   c.wbp += mul(I[3], I[3], 0) + mul(Q[3], Q[3], 0)
+
+When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
+
+.. code-block:: text
+
+   ni = c.si >> 4;  nq = c.sq >> 4
+   ni2 = mul(ni, ni, 0);  nq2 = mul(nq, nq, 0)
+   wb = c.wbp >> 8;  wb20 = (wb << 4) + (wb << 2)
+   npk = div(ni2 + nq2, wb20)                 NP / 20 in 2^-16 units
+   lk  = div(ni2 - nq2, ni2 + nq2)            cos 2 phi in 2^-16 units
+   c.mu = (c.mu < 0) ? npk : c.mu + ((npk - c.mu) >> 3)
+   m20 = (c.mu << 4) + (c.mu << 2)
+   num = m20 - 65536;  den = 1310720 - m20
+   c.cn0 = 0                         if num <= 0
+           65535                     if den <= 0
+           satu(mul(log2(num) - log2(den), 197283, 24) + 7680, 16)   otherwise
+   c.lockm = c.lockm + ((lk - c.lockm) >> 2)
+   c.si = c.sq = c.wbp = 0
+
+This is the narrow-band to wide-band power method with ``K = 20``:
+``C/N0 = 10 log10((NP - 1) / (K - NP) / T)``, where ``197283`` is
+``10 log10(2)`` times ``2^16`` and ``7680`` is 30 dB (``1 / T``) in
+``2^-8`` dB.
+
+Half-cycle check
+~~~~~~~~~~~~~~~~
+
+Only with bit sync set: ``c.hs += Iw`` and ``c.hm += mp``. When ``ph`` is 9
+or 19, the half bit ends. It is valid if ``c.hm < 2 min(|c.hs|, 2^47 - 1)``
+(the shift wraps), and then ``h`` is ``-1`` for ``c.hs < 0`` and ``+1``
+otherwise, else ``h = 0``. Both sums are cleared. At ``ph == 9``
+``c.ha = h``. At ``ph == 19``, if ``c.ha * h < 0`` the slip counter goes up
+(``satu(c.slips + 1, 16)``), and ``c.ha = 0``. A Costas slip by half a cycle
+in mid-bit flips the sign between the two halves of a strong bit, which is
+what this catches.
+
+Alpha trackers and sidelobe check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock state is recomputed, ``L = locked(c)``, with the new ``lockm``. For
+each tracked tap (all seven, or taps 2, 3 and 4 when ``EN_MPMON = 0``) the
+tap's in-phase value is data-wiped with the sign of the prompt,
+``x = (I[3] < 0) ? -I[k] : I[k]``, and
+
+.. code-block:: text
+
+   c.amp[k] = c.amp[k] + (((x << 8) - c.amp[k]) >> g.alpha_log2)
+
+This is the alpha tracker of the thesis "Spread Spectrum Receiver
+Architectures" (section 5.1.4, equation 5.4) with pole ``1 - 2^-k``, the data
+decision being the prompt's sign in the same millisecond.
+
+Then, with ``ap = c.amp[3]`` and ``amax`` the largest amplitude of the other
+tracked taps, the sidelobe flag is set if ``L`` and ``(ap + (ap >> 3)) <
+amax``. A prompt that is not the largest tap by an eighth means the channel
+sits beside the correlation peak.
+
+Confirmation and bookkeeping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+If ``L`` and confirmation is pending (``c.conf`` bit 4), ``o_confirm`` fires
+with job ``c.conf mod 8`` and ``c.conf = 0``. Then
+``c.bin = (c.bin + 1) mod 20``, ``c.pi, c.pq = I[3], Q[3]``,
+``c.lastsc = dump.sc mod 2^48``, and the correlation record goes out with
+``L`` and ``c.cn0``.
+
+Reinit program
+--------------
+
+With ``rc``, ``kc`` the committed carrier and code rates (``rc`` signed 32-bit,
+``kc`` unsigned) and the new generation:
+
+.. code-block:: text
+
+   c.gen = gen;  c.rate = rc;  c.freq = rc << 8
+   c.cbase = kc - mul(rc, A, 37)
+   c.mu = -1, every other word zero, except:
+   c.sync = (c.sync & 64) ? (c.sync & 63) : 0
+   c.conf = (c.conf & 32) ? (16 + (c.conf & 7)) : 0
+
+So a start that follows a hand-off arms the confirmation, and a start that
+follows a seed keeps the seeded bit sync and edge. Any other reinit clears
+both. During the reset sweep ``gen``, ``rc`` and ``kc`` are 0 and ``sync`` and
+``conf`` are cleared. The phases of ``i_reinit_nco`` are not used.
+
+Hand-off program
+----------------
+
+A hand-off gives the code bin ``b`` (half chips of code phase at the snapshot's
+first sample ``snap_sc``), the Doppler bin ``d`` and the job's centre rate
+``cr`` (cycles per 2.046 Msps sample times ``2^32``). The SC at the cycle the
+hand-off is taken is ``sc``.
+
+.. code-block:: text
+
+   r  = sat((((cr << 7) + mul(d, 130150524, 0)) + 128) >> 8, 32)
+   a  = mul(r, 89246074, 37);  k = 2^30 + a
+   E  = clamp(sc - snap_sc, 0, 2^28 - 1)        64-bit difference
+   j1 = mul(E >> 3, 859833141, 42) + 4           j1 = floor(E / 40920) + 4
+   N0 = mul(j1, 4092, 0) - 2 b                  samples to the epoch
+   X  = (N0 << 16) - mul(N0, a, 14)             same, Doppler-corrected, 2^-16
+   ns = ((X + 131071) >> 17) << 1               first pair at or after it
+   dl = (ns << 16) - X
+   code_frac  = mul(dl, a, 16) + (dl << 14)
+   carr_phase = mull(r, ns) mod 2^32
+   start_sc   = snap_sc + 10 ns
+
+``130150524`` is ``round(2^40 / 8448)``, one 484.375 Hz bin in rate units
+times ``2^8``, and ``859833141`` is ``ceil(2^42 / 5115)``. The code rate is
+``k = 2^30 (1 + f / 1575.42 MHz)`` to within a unit, and ``r`` matches
+``f / 4.092 MHz * 2^32`` to within 0.5 plus the bin constant's rounding.
+
+The start is the pair after code epoch ``j1 - 1``, counted from the first
+epoch after ``snap_sc``. With ``E`` below the clamp, that epoch lies more than
+2 ms and at most 4 ms after ``sc``, less the Doppler share ``f / 1575.42 MHz``
+of the elapsed time (6.3 us per second at 10 kHz). The channel starts at chip 0 with the predicted
+fraction ``code_frac`` (below half a chip) and ``carr_phase``, which counts
+from zero at ``snap_sc`` because acquisition gives no carrier phase. The
+prediction uses ``n = N0 (1 - a / 2^30)`` for ``N0 / (1 + a / 2^30)``, which
+is off by less than ``N0 (a / 2^30)^2``, under 0.001 sample for any
+elapsed time below the clamp. A stale hand-off (elapsed time at the clamp)
+produces a start in the past, which gnl_time refuses.
+
+``o_start`` carries the job, the channel, the channel's current generation,
+the four NCO values and ``start_sc``, with ``refused = 0``. The program also
+sets the channel's ``conf`` to ``32 + job``, so the reinit that follows the
+start arms the confirmation.
+
+Seed program
+------------
+
+A seed copies an L1 channel to an L5 channel. It is refused if the L1 channel
+has no bit sync or the build has ``EN_L5 = 0``. A refusal is an ``o_start``
+with ``refused = 1``, the L5 channel and generation from the request, zero
+NCO values and ``start_sc = sc``. Otherwise, with ``c`` the L1 channel's state
+and ``bias`` the request's ``code_bias`` (signed, L5 chips times ``2^16``, the
+L5 code phase at the L1 epoch, ``|bias|`` below 5115 chips):
+
+.. code-block:: text
+
+   r5 = mul(c.rate, 320728077, 31)              23/154 of the L1 rate
+   a5 = mul(r5, 1195121335, 37);  k5 = 2^31 + a5
+   E  = satu((sc mod 2^48) - c.lastsc, 28)      difference wraps at 48 bits
+   j1 = mul(E >> 3, 859833141, 42) + 4
+   N0 = (((mul(j1, 10230, 0) << 16) - bias) << 1)
+   X  = N0 - mul(N0 >> 16, a5, 15)
+   ns = ((X + 131071) >> 17) << 1
+   dl = (ns << 16) - X
+   code_frac  = mul(dl, a5, 16) + (dl << 15)
+   carr_phase = mull(r5, ns) mod 2^32
+   start_sc   = sc + ((ns << 1) - E)
+
+``320728077`` is ``round(2^31 * 23 / 154)``: the carrier scales by 115/154 and
+the sample rate by 1/5. The start lies on an L5 pair (a multiple of 4 SC)
+with the code at chip 0 and less than one chip of fraction.
+
+The NH phase comes from the L1 bit edge. With ``u = (c.bin - edge) mod 20``,
+``x = u + j1 + 1`` and ``nh = x - 20 mul(x, 52429, 20)`` (that is ``x mod
+20``), the L5 channel's ``sync`` word is set to ``96 + e5`` with
+``e5 = (20 - nh) mod 20``. After the start's reinit the L5 channel has bit
+sync, and its first full dump is NH chip ``nh``.
+
+Status program
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``locked``
+     - ``c.lockm > lock_thresh``
+   * - ``bit_sync``
+     - bit 5 of ``c.sync``
+   * - ``false_lock``
+     - sidelobe flag
+   * - ``cn0``
+     - ``c.cn0``, ``2^-8`` dB-Hz
+   * - ``slips``
+     - ``c.slips``
+   * - ``prompt_i``, ``prompt_q``
+     - last prompt
+   * - ``carr_rate``
+     - ``c.rate``
+   * - ``code_phase``
+     - ``c.dlld``, the last DLL discriminator in ``2^-16`` units, sign-extended
+   * - ``tap_amp[k]``
+     - ``sat(c.amp[k] >> 12, 16)``, in units of 16 tap counts
+   * - ``mp_asym``
+     - ``sat((((a4 + a5) + a6) - ((a0 + a1) + a2)) >> 12, 16)``
+
+``mp_asym`` is late minus early amplitude. A reflection, which arrives late,
+makes it positive. With ``EN_MPMON = 0`` the outer amplitudes stay zero.
+
+Cycles
+------
+
+The update program has 297 entries, with branches that skip the block end,
+the bit sync histogram and the outer taps. The testbench measured the interval
+between dumps taken back to back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and test
+     - Mean
+     - Max
+     - Budget
+   * - Full build, tracking at 40 dB-Hz, 1,500 dumps
+     - 374
+     - 574
+     - 6,800
+   * - Full build, 40% backpressure on ``o_upd``, 400 dumps
+     - 372
+     - 511
+     - 6,800
+   * - ``EN_L5 = 0``, ``EN_MPMON = 0``, 600 dumps
+     - 332
+     - 470
+     - 6,800
+
+72 channels at 574 cycles use about 41,300 of the 491,040 cycles in a
+millisecond.
+
+Verification
+------------
+
+The testbench in dv/unit/loop plays command files through the engine and
+compares every update, correlation record, confirmation, start and status
+read with the model in loop_model.py, written from this page. Dumps come from
+a simulated channel (a Doppler ramp, Gaussian noise on every tap, data bits),
+and in the tracking tests the model's own updates steer the simulated NCO
+with the one-epoch delay of gnl_trk. A check script then holds the results to
+floating-point expectations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``loop_track``
+     - 1,500 closed-loop updates at 40 dB-Hz with a 20 Hz/s ramp, bit for bit, and the cycles per update
+   * - ``loop_track_bp``
+     - the same under 40% backpressure on updates and starts
+   * - ``loop_track_l1only``
+     - the ``EN_L5 = 0``, ``EN_MPMON = 0`` build
+   * - ``loop_gen``
+     - stale generations dropped, the partial dump skipped, the 4-bit wrap
+   * - ``loop_handoff``
+     - ten hand-offs against floating point (rates, start rule, code and carrier phase)
+   * - ``loop_cn0``
+     - C/N0 within 1 dB at 30 dB-Hz and 0.75 dB at 40 and 45 dB-Hz, lock and bit sync, and no lock on noise
+   * - ``loop_alpha``, ``loop_alpha_mp0``
+     - alpha tracker amplitudes within 3.5 standard deviations of the true profile for k = 2, 5 and 8
+   * - ``loop_seed``
+     - refusal before bit sync, then two seeds against the 115/154 Doppler and the start rule
+   * - ``loop_reset``
+     - three resets in mid-traffic, a dump offered in the first cycle after reset, tracking again afterwards
+
+Limits
+------
+
+* The seed takes the L1 code phase as zero at ``dump.sc``. gnl_trk places
+  ``dump.sc`` on the first sample after the epoch, so the seeded L5 code phase
+  can be up to one L1 sample (0.25 L1 chip, 2.5 L5 chips) early.
+* The hand-off treats the acquisition and tracking streams as having the same
+  filter delay.
+* Bit sync is a race of 20 counters to 32 sign changes while locked. It is
+  reliable above about 28 dB-Hz.
+* NH wipe-off assumes the L5 channel tracks the pilot with its NH20 code.

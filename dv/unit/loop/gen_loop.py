@@ -1,0 +1,388 @@
+#!/usr/bin/env python3
+"""Writes cmds.txt and expect.txt for one loop engine scenario."""
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import loop_model as lm  # noqa: E402
+
+FS_L1 = 4.092e6
+FS_L5 = 20.46e6
+F_L1 = 1575.42e6
+F_L5 = 1176.45e6
+MS_SC = 40920
+TAP_OFFSETS = [1.0, 0.75, 0.5, 0.0, -0.5, -0.75, -1.0]
+
+
+def rate_per_hz(fs):
+    return 2 ** 32 / fs
+
+
+def gains(fs, pll_bn, fll_bn, dll_bn, samples_per_chip):
+    """Loop gains from noise bandwidths, as the specification derives them."""
+    w0 = pll_bn / 0.53
+    per_hz = rate_per_hz(fs)
+    k1 = round(1.414 * w0 * per_hz / 65536 * 4096)
+    k2 = round(w0 * w0 * 1e-3 * per_hz * 256 * 4096 / 65536)
+    kf = round(4 * fll_bn * 1e-3 * per_hz * 256 * 16 / 65.536)
+    samples = fs * 1e-3
+    kd = round(4 * dll_bn * 1e-3 / samples * 2 ** 32 / 4 / 65536 * 4096)
+    return dict(pll_k1=min(k1, 65535), pll_k2=min(k2, 65535), fll_k1=min(kf, 65535),
+                dll_k1=min(kd, 65535))
+
+
+def start_line(s):
+    return "P %d %d %d %d %d %d %d %d %d" % (s["job"], s["ch"], s["gen"], s["carr"], s["code"],
+                                            s["phase"], s["frac"], s["start_sc"], s["refused"])
+
+
+class Writer:
+    def __init__(self, model):
+        self.model = model
+        self.cmds = []
+        self.expect = []
+
+    def cfg(self, ch, cfg):
+        self.model.lcfg(ch, cfg)
+        self.cmds.append("C %d %d %d %d %d %d %d %d" % (
+            ch, cfg["pll_k1"], cfg["pll_k2"], cfg["fll_k1"], cfg["dll_k1"], cfg["alpha_log2"],
+            cfg["lock_thresh"], cfg["fll_en"]))
+
+    def reinit(self, ch, gen, carr, code):
+        self.model.reinit(ch, gen, carr, code)
+        self.cmds.append("R %d %d %d %d" % (ch, gen, carr & 0xFFFFFFFF, code & 0xFFFFFFFF))
+
+    def reset(self, delay):
+        """Core reset while the last dump is still in the engine."""
+        m = self.model
+        self.model = lm.LoopModel(m.num_l1, m.num_ch - m.num_l1, m.en_l5, m.en_mpmon)
+        self.cmds.append("X %d" % delay)
+        # Records still due at the reset are dropped by the testbench
+        self.expect.append("X")
+
+    def back_to_back(self, on):
+        self.cmds.append("B %d" % (1 if on else 0))
+
+    def dump(self, d):
+        out = self.model.dump(d)
+        taps = [v & 0xFFFFFF for v in d["tap_i"]] + [v & 0xFFFFFF for v in d["tap_q"]]
+        taps = [v - (1 << 24) if v >> 23 else v for v in taps]
+        self.cmds.append("D %d %d %d %d %x %d %d %s" % (
+            d["ch"], d["gen"], d["band"], d["partial"], d["sc"], d["ms"], d["carr_phase"],
+            " ".join(str(v) for v in taps)))
+        if out["upd"] is not None:
+            self.expect.append("U %d %d %d %d" % out["upd"])
+        if out["confirm"] is not None:
+            self.expect.append("F %d 1" % out["confirm"])
+        locked, cn0 = out["corr"]
+        self.expect.append("K %d %d %d %d %d" % (d["ch"], d["gen"], d["ms"], locked, cn0))
+        return out
+
+    def handoff(self, ho, sc):
+        s = self.model.handoff(ho, sc)
+        self.cmds.append("H %d %d %d %d %d %x %x" % (ho["job"], ho["ch"], ho["bin"], ho["dopp"],
+                                                     ho["centre"] & 0xFFFFFFFF, ho["snap_sc"], sc))
+        self.expect.append(start_line(s))
+        return s
+
+    def seed(self, req, sc):
+        s = self.model.seed(req, sc)
+        self.cmds.append("S %d %d %d %d %x" % (req["l1_ch"], req["l5_ch"], req["l5_gen"],
+                                               req["bias"] & 0xFFFFFFFF, sc))
+        self.expect.append(start_line(s))
+        return s
+
+    def status(self, ch):
+        st = self.model.status(ch)
+        self.cmds.append("T %d" % ch)
+        self.expect.append("Q %d %d %d %d %d %d %d %d %d %s %d" % (
+            st["locked"], st["bit_sync"], st["false_lock"], st["cn0"], st["slips"], st["prompt_i"],
+            st["prompt_q"], st["carr_rate"], st["code_phase"],
+            " ".join(str(a) for a in st["tap_amp"]), st["mp_asym"]))
+        return st
+
+    def save(self, extra=None):
+        with open("cmds.txt", "w") as f:
+            f.write("\n".join(self.cmds) + "\n")
+        with open("expect.txt", "w") as f:
+            f.write("\n".join(self.expect) + "\n")
+        if extra is not None:
+            with open("scenario.json", "w") as f:
+                json.dump(extra, f, indent=1)
+
+
+class SimChannel:
+    """Correlator outputs of one channel, one millisecond per dump."""
+
+    def __init__(self, rng, ch, band, cn0_dbhz, dopp_hz, ramp_hz_s, sigma=2000.0,
+                 data=True, bit_offset=7, amp_taps=None, code_err=0.0, phase=0.3):
+        self.rng = rng
+        self.ch = ch
+        self.band = band
+        self.fs = FS_L5 if band else FS_L1
+        self.chip_rate = 10.23e6 if band else 1.023e6
+        self.fc = F_L5 if band else F_L1
+        self.sigma = sigma
+        self.amp = sigma * math.sqrt(2 * 10 ** (cn0_dbhz / 10) * 1e-3)
+        self.dopp = dopp_hz
+        self.ramp = ramp_hz_s
+        self.theta = phase
+        self.code_err = code_err
+        self.data = data
+        self.bit_offset = bit_offset
+        self.amp_taps = amp_taps
+        self.bits = rng.choice([-1, 1], size=100000)
+        self.n = 0
+
+    def step(self, carr_rate, code_rate, gen, partial=False):
+        fs = self.fs
+        samples = fs * 1e-3
+        f_nco = lm.s32(carr_rate) * fs / 2 ** 32
+        df = self.dopp - f_nco
+        att = np.sinc(df * 1e-3)
+        ph = self.theta + df * 0.5e-3
+        bit = 1
+        if self.data:
+            bit = self.bits[(self.n + self.bit_offset) // 20]
+        d = {"ch": self.ch, "gen": gen, "band": self.band, "partial": int(partial),
+             "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.n,
+             "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF}
+        ti, tq = [], []
+        for k in range(7):
+            r = max(0.0, 1.0 - abs(self.code_err - TAP_OFFSETS[k]))
+            if self.amp_taps is not None:
+                r = self.amp_taps[k]
+            s = self.amp * bit * r * att
+            vi = s * math.cos(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+            vq = s * math.sin(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+            ti.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vi)))))
+            tq.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vq)))))
+        d["tap_i"], d["tap_q"] = ti, tq
+
+        # Advance one millisecond
+        true_chips = self.chip_rate * (1 + self.dopp / self.fc) * 1e-3
+        self.code_err += true_chips - (code_rate & 0xFFFFFFFF) * samples / 2 ** 32
+        self.theta += df * 1e-3 + 0.5 * self.ramp * 1e-6
+        self.dopp += self.ramp * 1e-3
+        self.n += 1
+        return d
+
+
+def nominal_code(band):
+    return (1 << 31) if band else (1 << 30)
+
+
+def run_tracking(w, rng, ch, band, cn0, dopp, ramp, n_ms, cfg, gen=1, start_err_hz=20.0,
+                 code_err=0.1, data=True, amp_taps=None, stat_every=0, sigma=2000.0):
+    """Closed loop: the model's updates steer the simulated NCO with the
+    engine's one-epoch delay."""
+    fs = FS_L5 if band else FS_L1
+    carr = int(round((dopp - start_err_hz) * rate_per_hz(fs)))
+    aid = lm.mul(carr, lm.AID_L5 if band else lm.AID_L1, 37)
+    code = nominal_code(band) + aid
+    w.cfg(ch, cfg)
+    w.reinit(ch, gen, carr, code)
+    sim = SimChannel(rng, ch, band, cn0, dopp, ramp, data=data, amp_taps=amp_taps,
+                     code_err=code_err, sigma=sigma)
+    rates = [(carr, code), (carr, code)]
+    trace = []
+    for n in range(n_ms):
+        cr, kr = rates[n]
+        d = sim.step(cr, kr, gen, partial=(n == 0))
+        out = w.dump(d)
+        if out["upd"] is not None:
+            rates.append((lm.s32(out["upd"][2]), out["upd"][3]))
+        else:
+            rates.append(rates[-1])
+        trace.append(dict(ms=n, dopp=sim.dopp, nco=lm.s32(cr) * fs / 2 ** 32, code_err=sim.code_err))
+        if stat_every and (n + 1) % stat_every == 0:
+            w.status(ch)
+    return sim, trace
+
+
+def default_cfg(band, lock=int(0.6 * 65536), alpha=4, pll=15.0, fll=5.0, dll=1.0):
+    fs = FS_L5 if band else FS_L1
+    g = gains(fs, pll, fll, dll, 2 if band else 4)
+    g.update(alpha_log2=alpha, lock_thresh=lock, fll_en=1)
+    return g
+
+
+def scenario_track(args, w, rng):
+    cfg = default_cfg(0)
+    w.back_to_back(True)
+    sim, trace = run_tracking(w, rng, 1, 0, 40.0, 1500.0, 20.0, args.ms, cfg, stat_every=100)
+    w.back_to_back(False)
+    w.status(1)
+    return dict(trace=trace[-50:], cfg=cfg)
+
+
+def scenario_gen(args, w, rng):
+    """Stale generations are dropped and a partial dump does not update."""
+    cfg = default_cfg(0)
+    sim, _ = run_tracking(w, rng, 0, 0, 40.0, 800.0, 0.0, 60, cfg, gen=3)
+    # Dumps of the old generation after a reinit
+    w.reinit(0, 4, 123456, (1 << 30) + 80)
+    for _ in range(5):
+        d = sim.step(123456, (1 << 30) + 80, 3)
+        w.dump(d)
+    d = sim.step(123456, (1 << 30) + 80, 4, partial=True)
+    w.dump(d)
+    for _ in range(30):
+        d = sim.step(123456, (1 << 30) + 80, 4)
+        w.dump(d)
+    # Wrapped generation number
+    w.reinit(0, 0, 5000, (1 << 30))
+    d = sim.step(5000, 1 << 30, 15)
+    w.dump(d)
+    d = sim.step(5000, 1 << 30, 0)
+    w.dump(d)
+    w.status(0)
+    return {}
+
+
+def scenario_handoff(args, w, rng):
+    cases = []
+    bins = [0, 1, 2, 1023, 2045, 777, 1500, 5]
+    dopps = [-32, -1, 0, 31, 12, -20, 7, 3]
+    centres = [0, -10240000, 2099200, 5000000, -3000000, 123456, 7654321, -1]
+    snap = 40920 * 1234
+    for i, (b, d, c) in enumerate(zip(bins, dopps, centres)):
+        ho = dict(job=i % 8, ch=i % w.model.num_l1, bin=b, dopp=d, centre=c, snap_sc=snap)
+        sc = snap + [0, 5, 40919, 40920, 409200, 1 << 27, (1 << 30), 2 * 40920 + 17][i]
+        s = w.handoff(ho, sc)
+        cases.append(dict(ho=ho, sc=sc))
+    # Stale snapshot (elapsed above the clamp) and a snapshot in the future
+    ho = dict(job=3, ch=0, bin=100, dopp=4, centre=1000, snap_sc=snap)
+    w.handoff(ho, snap + (1 << 40))
+    cases.append(dict(ho=ho, sc=snap + (1 << 40)))
+    ho = dict(job=4, ch=1, bin=100, dopp=4, centre=1000, snap_sc=snap)
+    w.handoff(ho, snap - 100)
+    cases.append(dict(ho=ho, sc=snap - 100))
+    return dict(cases=cases)
+
+
+def scenario_reset(args, w, rng):
+    """Resets in mid-traffic, then tracking restarts from a clean state."""
+    cfg = default_cfg(0)
+    for i, delay in enumerate([30, 200, 0]):
+        run_tracking(w, rng, 1, 0, 40.0, 900.0 + 100 * i, 5.0, 60, cfg, gen=2 + i)
+        w.reset(delay)
+        # A dump right after reset, for a channel that was only swept
+        sim = SimChannel(rng, 2, 0, 40.0, 0.0, 0.0)
+        w.dump(sim.step(0, 1 << 30, 0))
+        w.status(1)
+    run_tracking(w, rng, 1, 0, 40.0, 700.0, 5.0, 120, cfg, gen=9)
+    w.status(1)
+    return {}
+
+
+def scenario_cn0(args, w, rng):
+    """Open loop at a known C/N0: perfect carrier and code, data bits on."""
+    res = []
+    cfg = default_cfg(0, alpha=6)
+    for i, cn0 in enumerate([30.0, 40.0, 45.0, -20.0]):
+        ch = i
+        carr = int(round(1000.0 * rate_per_hz(FS_L1)))
+        code = (1 << 30) + lm.mul(carr, lm.AID_L1, 37)
+        w.cfg(ch, cfg)
+        w.reinit(ch, 1, carr, code)
+        sim = SimChannel(rng, ch, 0, cn0, 1000.0, 0.0, data=True, phase=0.0, bit_offset=5 + i)
+        for n in range(args.ms):
+            # The NCO follows the truth exactly
+            sim.theta = 0.0
+            sim.code_err = 0.0
+            d = sim.step(carr, code, 1, partial=(n == 0))
+            w.dump(d)
+            sim.dopp = 1000.0
+        st = w.status(ch)
+        res.append(dict(cn0=cn0, status=st, amp=sim.amp, sigma=sim.sigma))
+    return dict(results=res)
+
+
+def scenario_alpha(args, w, rng):
+    """Fixed tap profile, the alpha trackers converge to it."""
+    res = []
+    profile = [0.10, 0.25, 0.55, 1.0, 0.55, 0.40, 0.20]
+    for i, k in enumerate([2, 5, 8]):
+        cfg = default_cfg(0, alpha=k)
+        ch = i
+        carr = 0
+        w.cfg(ch, cfg)
+        w.reinit(ch, 2, carr, 1 << 30)
+        sim = SimChannel(rng, ch, 0, 45.0, 0.0, 0.0, data=True, amp_taps=profile, phase=0.0)
+        trace = []
+        for n in range(args.ms):
+            sim.theta = 0.0
+            d = sim.step(0, 1 << 30, 2, partial=(n == 0))
+            w.dump(d)
+            if n in (20, 50, 100, 200, 400) or n == args.ms - 1:
+                w.status(ch)
+                trace.append(dict(ms=n, amp=list(w.model.ch[ch].amp)))
+        res.append(dict(k=k, trace=trace, true=[sim.amp * p for p in profile], sigma=sim.sigma))
+    return dict(results=res, en_mpmon=w.model.en_mpmon)
+
+
+def scenario_seed(args, w, rng):
+    l1 = 0
+    l5 = w.model.num_l1
+    req = dict(l1_ch=l1, l5_ch=l5, l5_gen=5, bias=3 << 15)
+    # Before bit sync the seed is refused
+    cfg = default_cfg(0, alpha=4)
+    w.cfg(l5, default_cfg(1))
+    sim, _ = run_tracking(w, rng, l1, 0, 45.0, -2500.0, 0.0, 40, cfg)
+    w.seed(req, sim.n * MS_SC + 1000 * MS_SC + 300)
+    # Track on until bit sync, then seed twice with different biases
+    fs = FS_L1
+    rates = []
+    for n in range(args.ms):
+        c = w.model.ch[l1]
+        carr = c.rate
+        code = lm.satu(lm.s48(lm.mul(carr, lm.AID_L1, 37) + c.cbase), 32)
+        sim.theta = 0.0
+        sim.code_err = 0.0
+        sim.dopp = lm.s32(carr) * fs / 2 ** 32
+        d = sim.step(carr, code, 1)
+        w.dump(d)
+    sync = w.model.ch[l1].sync
+    w.status(l1)
+    sc = sim.n * MS_SC + 1000 * MS_SC + 1234
+    s1 = w.seed(req, sc)
+    req2 = dict(l1_ch=l1, l5_ch=l5, l5_gen=6, bias=-(1234 << 16) + 99)
+    s2 = w.seed(req2, sc + 40920 * 3)
+    # The L5 channel starts with the seeded NH phase
+    w.reinit(l5, 6, s2["carr"], s2["code"])
+    w.status(l5)
+    return dict(sync=sync, seeds=[dict(req=req, sc=sc, start=s1), dict(req=req2, sc=sc + 40920 * 3,
+                                                                       start=s2)],
+                l1_rate=w.model.ch[l1].rate)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("scenario")
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--ms", type=int, default=600)
+    ap.add_argument("--l1", type=int, default=4)
+    ap.add_argument("--l5", type=int, default=2)
+    ap.add_argument("--no-l5", action="store_true")
+    ap.add_argument("--no-mpmon", action="store_true")
+    args = ap.parse_args()
+    rng = np.random.default_rng(args.seed)
+    model = lm.LoopModel(args.l1, args.l5, not args.no_l5, not args.no_mpmon)
+    w = Writer(model)
+    fn = globals()["scenario_" + args.scenario]
+    extra = fn(args, w, rng)
+    extra = extra or {}
+    extra["scenario"] = args.scenario
+    w.save(extra)
+    print("%s: %d commands, %d expected records" % (args.scenario, len(w.cmds), len(w.expect)))
+
+
+if __name__ == "__main__":
+    main()

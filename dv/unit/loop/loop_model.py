@@ -1,0 +1,374 @@
+"""Bit-exact model of the gnl_loop arithmetic, written from doc/spec/loop.rst."""
+
+import math
+
+DW = 48
+MAX48 = (1 << 47) - 1
+MIN48 = -(1 << 47)
+
+AID_L1 = 89246074
+AID_L5 = 1195121335
+SEED_SCALE = 320728077
+MS_RECIP = 859833141
+DOPP_STEP = 130150524
+DB_SCALE = 197283
+MOD20_RECIP = 52429
+NH20 = [0, 0, 0, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1, 0, 0, 1, 1, 1, 0]
+BS_COUNT = 32
+ELAPSED_MAX = (1 << 28) - 1
+
+ATAN_TABLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(16)]
+LOG2_TABLE = [round(2 ** 16 * (math.log2(1 + (i + 0.5) / 64) - (i + 0.5) / 64)) for i in range(64)]
+KINV = 39797
+
+TAP_E, TAP_P, TAP_L = 2, 3, 4
+
+
+def sat(x, bits):
+    lo, hi = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
+    return max(lo, min(hi, x))
+
+
+def satu(x, bits):
+    return max(0, min((1 << bits) - 1, x))
+
+
+def s48(x):
+    return sat(x, 48)
+
+
+def wrap48(x):
+    x &= (1 << 48) - 1
+    return x - (1 << 48) if x >> 47 else x
+
+
+def s32(x):
+    """Low 32 bits as a signed value, as the multiplier reads its operands."""
+    x &= 0xFFFFFFFF
+    return x - (1 << 32) if x >> 31 else x
+
+
+def mul(a, b, shift):
+    return s48((s32(a) * s32(b)) >> shift)
+
+
+def mull(a, b):
+    return wrap48(s32(a) * s32(b))
+
+
+def msb(x):
+    return x.bit_length() - 1
+
+
+def _cordic(x, y):
+    if x == 0 and y == 0:
+        return 0, 0
+    p = msb(abs(x) | abs(y))
+    if p > 21:
+        s = p - 21
+        xn, yn = x >> s, y >> s
+    else:
+        s = -(21 - p)
+        xn, yn = x << (21 - p), y << (21 - p)
+    z = 0
+    for i in range(16):
+        if yn >= 0:
+            xn, yn, z = xn + (yn >> i), yn - (xn >> i), z + ATAN_TABLE[i]
+        else:
+            xn, yn, z = xn - (yn >> i), yn + (xn >> i), z - ATAN_TABLE[i]
+    angle = z >> 4
+    m = (xn * KINV) >> 16
+    if s >= 0:
+        mag = m << s
+    else:
+        mag = m >> (-s)
+    return angle, min(mag, MAX48)
+
+
+def fold(x, y):
+    """Costas fold applied before the CORDIC: negate both when x < 0."""
+    if x < 0:
+        return min(-x, MAX48), min(-y, MAX48)
+    return x, y
+
+
+def atan2c(x, y):
+    return _cordic(*fold(x, y))
+
+
+def div(n, d):
+    if d <= 0:
+        return 0
+    a = min(abs(n), MAX48)
+    if a >= d:
+        q = 1 << 16
+    else:
+        s = 31 - msb(d)
+        if s >= 0:
+            a2, d2 = a << s, d << s
+        else:
+            a2, d2 = a >> (-s), d >> (-s)
+        q = (a2 << 16) // d2
+        q = min(q, 1 << 16)
+    return -q if n < 0 else q
+
+
+def log2q(x):
+    if x <= 0:
+        return 0
+    p = msb(x)
+    f = ((x << (47 - p)) >> 31) & 0xFFFF
+    return (p << 16) + f + LOG2_TABLE[f >> 10]
+
+
+def tap(d, k):
+    return d["tap_i"][k], d["tap_q"][k]
+
+
+class Channel:
+    def __init__(self):
+        self.reinit(0, 0, 0, 0, sweep=True)
+        self.sync = 0
+        self.conf = 0
+
+    def reinit(self, gen, carr, code, band, sweep=False):
+        self.gen = gen
+        self.freq = carr << 8
+        self.rate = carr
+        aid = mul(carr, AID_L5 if band else AID_L1, 37)
+        self.cbase = s48(code - aid)
+        self.dlld = 0
+        self.pi = 0
+        self.pq = 0
+        self.bin = 0
+        self.hist = [0] * 24
+        self.si = self.sq = self.wbp = 0
+        self.mu = -1
+        self.cn0 = 0
+        self.lockm = 0
+        self.false = 0
+        self.slips = 0
+        self.hs = self.hm = self.ha = 0
+        self.amp = [0] * 7
+        self.lastsc = 0
+        if sweep:
+            self.sync = 0
+            self.conf = 0
+        else:
+            sync = getattr(self, "sync", 0)
+            self.sync = (sync & 63) if sync & 64 else 0
+            conf = getattr(self, "conf", 0)
+            self.conf = (16 | (conf & 7)) if conf & 32 else 0
+
+
+class LoopModel:
+    def __init__(self, num_l1=48, num_l5=24, en_l5=True, en_mpmon=True):
+        self.num_l1 = num_l1
+        self.num_ch = num_l1 + (num_l5 if en_l5 else 0)
+        self.en_l5 = en_l5
+        self.en_mpmon = en_mpmon
+        self.ch = [Channel() for _ in range(self.num_ch)]
+        self.cfg = [dict(pll_k1=0, pll_k2=0, fll_k1=0, dll_k1=0, alpha_log2=0,
+                         lock_thresh=0, fll_en=0) for _ in range(self.num_ch)]
+
+    def band(self, ch):
+        return 1 if ch >= self.num_l1 else 0
+
+    # Host-side events
+    def lcfg(self, ch, cfg):
+        self.cfg[ch] = dict(cfg)
+
+    def reinit(self, ch, gen, carr, code):
+        self.ch[ch].reinit(gen, s32(carr), code & 0xFFFFFFFF, self.band(ch))
+
+    def locked(self, ch):
+        return int(self.ch[ch].lockm > self.cfg[ch]["lock_thresh"])
+
+    # One dump, returns a dict of outputs
+    def dump(self, d):
+        out = {"upd": None, "confirm": None}
+        c = self.ch[d["ch"]]
+        cfg = self.cfg[d["ch"]]
+        band = self.band(d["ch"])
+        if d["gen"] != c.gen or d["partial"]:
+            out["corr"] = (self.locked(d["ch"]), c.cn0)
+            return out
+        ip, qp = tap(d, TAP_P)
+        locked_old = self.locked(d["ch"])
+
+        # Carrier loop
+        ep, magp = atan2c(ip, qp)
+        cross = s48(mul(c.pi, qp, 0) - mul(c.pq, ip, 0))
+        dot = s48(mul(c.pi, ip, 0) + mul(c.pq, qp, 0))
+        ef, _ = atan2c(dot, cross)
+        t2 = mul(cfg["pll_k2"], ep, 12)
+        tf = mul(cfg["fll_k1"], ef, 4) if cfg["fll_en"] else 0
+        t1 = mul(cfg["pll_k1"], ep, 12)
+        c.freq = s48(s48(c.freq + t2) + tf)
+        r = sat(s48((c.freq >> 8) + t1), 32)
+        c.rate = r
+
+        # Code loop
+        ie, qe = tap(d, TAP_E)
+        il, ql = tap(d, TAP_L)
+        pe = s48(mul(ie, ie, 0) + mul(qe, qe, 0))
+        pl = s48(mul(il, il, 0) + mul(ql, ql, 0))
+        dd = div(s48(pe - pl), s48(pe + pl))
+        c.dlld = dd
+        aid = mul(r, AID_L5 if band else AID_L1, 37)
+        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 12)), 32)
+        out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
+
+        # Bit synchronization
+        chg = (ip < 0) != (c.pi < 0)
+        if locked_old and not (c.sync & 32) and chg:
+            b = c.bin
+            c.hist[b] += 1
+            if c.hist[b] >= BS_COUNT:
+                c.sync = 32 | b
+                c.si = c.sq = c.wbp = 0
+                c.hs = c.hm = c.ha = 0
+
+        # Position in the bit and data wipe
+        bsync = 1 if c.sync & 32 else 0
+        edge = c.sync & 31
+        ph = c.bin - edge
+        if ph < 0:
+            ph += 20
+        nh = NH20[ph] if (band and bsync) else 0
+        ipw, qpw = (-ip, -qp) if nh else (ip, qp)
+
+        # Block sums
+        c.si = s48(c.si + ipw)
+        c.sq = s48(c.sq + qpw)
+        c.wbp = s48(c.wbp + s48(mul(ip, ip, 0) + mul(qp, qp, 0)))
+        if ph == 19:
+            ni, nq = c.si >> 4, c.sq >> 4
+            ni2, nq2 = mul(ni, ni, 0), mul(nq, nq, 0)
+            wb = c.wbp >> 8
+            wb20 = s48(wrap48(wb << 4) + wrap48(wb << 2))
+            nbd = s48(ni2 - nq2)
+            nbp = s48(ni2 + nq2)
+            npk = div(nbp, wb20)
+            lk = div(nbd, nbp)
+            mu = npk if c.mu < 0 else s48(c.mu + (s48(npk - c.mu) >> 3))
+            c.mu = mu
+            m20 = s48(wrap48(mu << 4) + wrap48(mu << 2))
+            num = m20 - 65536
+            den = 1310720 - m20
+            if num <= 0:
+                cn0 = 0
+            elif den <= 0:
+                cn0 = 65535
+            else:
+                ld = s48(log2q(num) - log2q(den))
+                cn0 = satu(mul(ld, DB_SCALE, 24) + 7680, 16)
+            c.cn0 = cn0
+            c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
+            c.si = c.sq = c.wbp = 0
+
+        # Half-cycle check
+        if bsync:
+            c.hs = s48(c.hs + ipw)
+            c.hm = s48(c.hm + magp)
+            if ph in (9, 19):
+                valid = (c.hm < s48(wrap48(min(abs(c.hs), MAX48) << 1)))
+                h = (-1 if c.hs < 0 else 1) if valid else 0
+                c.hs = c.hm = 0
+                if ph == 9:
+                    c.ha = h
+                else:
+                    if c.ha * h < 0:
+                        c.slips = satu(c.slips + 1, 16)
+                    c.ha = 0
+
+        locked_new = self.locked(d["ch"])
+
+        # Alpha trackers
+        k = cfg["alpha_log2"]
+        taps = range(7) if self.en_mpmon else (TAP_E, TAP_P, TAP_L)
+        for t in taps:
+            x = tap(d, t)[0]
+            mx = -x if ip < 0 else x
+            c.amp[t] = s48(c.amp[t] + (s48(wrap48(mx << 8) - c.amp[t]) >> k))
+
+        # Sidelobe check
+        ap = c.amp[TAP_P]
+        others = [c.amp[t] for t in taps if t != TAP_P]
+        amax = max(others)
+        thr = s48(ap + (ap >> 3))
+        if locked_new and thr < amax:
+            c.false = 1
+
+        # Confirmation
+        if locked_new and (c.conf & 16):
+            out["confirm"] = c.conf & 7
+            c.conf = 0
+
+        c.bin = 0 if c.bin + 1 == 20 else c.bin + 1
+        c.pi, c.pq = ip, qp
+        c.lastsc = wrap48(d["sc"])
+        out["corr"] = (locked_new, c.cn0)
+        return out
+
+    # Hand-off from acquisition
+    def handoff(self, ho, sc):
+        ch = ho["ch"]
+        r = sat((((ho["centre"] << 7) + ho["dopp"] * DOPP_STEP) + 128) >> 8, 32)
+        a = mul(r, AID_L1, 37)
+        k = s48((1 << 30) + a)
+        elapsed = max(0, min(ELAPSED_MAX, sc - ho["snap_sc"]))
+        j1 = mul(elapsed >> 3, MS_RECIP, 42) + 4
+        n0 = mul(j1, 4092, 0) - (ho["bin"] << 1)
+        x = s48((n0 << 16) - mul(n0, a, 14))
+        ns = ((x + 131071) >> 17) << 1
+        delta = (ns << 16) - x
+        frac = s48(mul(delta, a, 16) + (delta << 14))
+        phase = mull(r, ns)
+        offset = (ns << 3) + (ns << 1)
+        self.ch[ch].conf = 32 | ho["job"]
+        return dict(job=ho["job"], ch=ch, gen=self.ch[ch].gen, carr=r & 0xFFFFFFFF,
+                    code=k & 0xFFFFFFFF, phase=phase & 0xFFFFFFFF, frac=frac & 0xFFFFFFFF,
+                    start_sc=(ho["snap_sc"] + offset) & ((1 << 64) - 1), refused=0)
+
+    # L1-to-L5 seeding
+    def seed(self, req, sc):
+        l1 = self.ch[req["l1_ch"]]
+        if not (self.en_l5 and (l1.sync & 32)):
+            return dict(job=0, ch=req["l5_ch"], gen=req["l5_gen"], carr=0, code=0, phase=0,
+                        frac=0, start_sc=sc & ((1 << 64) - 1), refused=1)
+        r5 = mul(l1.rate, SEED_SCALE, 31)
+        a5 = mul(r5, AID_L5, 37)
+        k5 = s48((1 << 31) + a5)
+        elapsed = satu(wrap48(wrap48(sc) - l1.lastsc), 28)
+        j1 = mul(elapsed >> 3, MS_RECIP, 42) + 4
+        bias = s32(req["bias"])
+        n0 = s48(wrap48(s48(wrap48(mul(j1, 10230, 0) << 16) - bias) << 1))
+        x = s48(n0 - mul(n0 >> 16, a5, 15))
+        ns = ((x + 131071) >> 17) << 1
+        delta = (ns << 16) - x
+        frac = s48(mul(delta, a5, 16) + (delta << 15))
+        phase = mull(r5, ns)
+        offset = s48((ns << 1) - elapsed)
+        edge = l1.sync & 31
+        u = l1.bin - edge
+        if u < 0:
+            u += 20
+        xx = u + j1 + 1
+        q = mul(xx, MOD20_RECIP, 20)
+        nh = xx - q * 20
+        edge5 = 0 if nh == 0 else 20 - nh
+        self.ch[req["l5_ch"]].sync = 64 | 32 | edge5
+        return dict(job=0, ch=req["l5_ch"], gen=req["l5_gen"], carr=r5 & 0xFFFFFFFF,
+                    code=k5 & 0xFFFFFFFF, phase=phase & 0xFFFFFFFF, frac=frac & 0xFFFFFFFF,
+                    start_sc=(sc + offset) & ((1 << 64) - 1), refused=0)
+
+    def status(self, ch):
+        c = self.ch[ch]
+        amp = [sat(a >> 12, 16) for a in c.amp]
+        asym = sat(s48(s48(s48(c.amp[4] + c.amp[5]) + c.amp[6])
+                       - s48(s48(c.amp[0] + c.amp[1]) + c.amp[2])) >> 12, 16)
+        return dict(locked=self.locked(ch), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
+                    cn0=c.cn0, slips=c.slips, prompt_i=c.pi & 0xFFFFFF, prompt_q=c.pq & 0xFFFFFF,
+                    carr_rate=c.rate & 0xFFFFFFFF, code_phase=c.dlld & 0xFFFFFFFF,
+                    tap_amp=[a & 0xFFFF for a in amp], mp_asym=asym & 0xFFFF)
