@@ -45,3 +45,15 @@ POPPY_SIM = $(POPPY) sim -F {filelist} --top {top} --seed 1
 test-poppy:
 	@command -v $(POPPY) >/dev/null || { echo "test-poppy: $(POPPY) not found"; exit 1; }
 	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests-poppy --sim-cmd '$(POPPY_SIM)'
+
+# One core-clock unit on its own, e.g. make synth-unit UNIT=gnl_dfft
+UNIT ?= gnl_dfft
+UNIT_PARAMS ?=
+synth-unit:
+	@mkdir -p $(BUILD_DIR)/synth-unit/$(UNIT)
+	$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  --sdc syn/gnl_unit.sdc --same-polarity --threads $(JOBS) $(SYNTH_DONT_USE) \
+	  --blackbox gnl_clk_gate -D GNL_ASAP7_MACROS -F $(FILELIST) $(UNIT_PARAMS) \
+	  --stat $(BUILD_DIR)/synth-unit/$(UNIT)/cells.txt -o $(BUILD_DIR)/synth-unit/$(UNIT)/$(UNIT).v \
+	  > $(BUILD_DIR)/synth-unit/$(UNIT)/synth.log 2>&1 < /dev/null || { tail -20 $(BUILD_DIR)/synth-unit/$(UNIT)/synth.log; exit 1; }
+	@grep -E 'FLOW-04[0-6]' $(BUILD_DIR)/synth-unit/$(UNIT)/synth.log
