@@ -7,6 +7,7 @@ module tb_gnl_dfft_fft;
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
   logic                             valid = 1'b0;
+  logic                             clear = 1'b0;
   logic [3:0]                       idx = '0;
   part_t [FFT_PAR-1:0]              pts = '0;
   logic [15:0]                      tag = '0;
@@ -23,7 +24,7 @@ module tb_gnl_dfft_fft;
   ) dut (
     .i_clk  (clk),
     .i_rst_n(rst_n),
-    .i_clear(1'b0),
+    .i_clear(clear),
     .i_valid(valid),
     .i_idx  (idx),
     .i_pts  (pts),
@@ -85,10 +86,29 @@ module tb_gnl_dfft_fft;
     valid <= 1'b0;
     wait (done_frames == frames);
     repeat (4) @(posedge clk);
+
+    // A clear on an idle core must not make an output
+    clear <= 1'b1;
+    repeat (3) @(posedge clk);
+    clear <= 1'b0;
+    repeat (8) @(posedge clk);
+    if (valid_beats != 16 * frames) begin
+      $display("ERROR %0d output beats for %0d frames", valid_beats, frames);
+      errors++;
+    end
     $fclose(fout);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", errors);
     $finish;
+  end
+
+  // Every output beat, reset included, answers an input beat
+  // The first edge is skipped because the register is still unset before it
+  int valid_beats = 0;
+  bit after_first_edge = 1'b0;
+  always @(posedge clk) begin
+    if (after_first_edge && out_valid !== 1'b0) valid_beats++;
+    after_first_edge = 1'b1;
   end
 
   // Collect one frame per 16 outputs
