@@ -1,0 +1,359 @@
+Tracking engine (gnl_trk)
+=========================
+
+gnl_trk runs every tracking channel through one correlator datapath. Each
+service takes one channel and one pair of samples of that channel's band, so
+the datapath handles two sample-channels per cycle. A service reads the
+channel's state from a 1R1W RAM, steps the carrier and code NCOs over the two
+samples, wipes off the carrier, correlates both samples against seven code
+taps and writes the state back. When the code wraps at its length (a code
+epoch) the seven tap sums go to gnl_loop as a dump, and any rates waiting in
+the channel's pending configuration take over.
+
+Channels 0 to NUM_L1_CH-1 are L1 channels and take L1 pairs. Channels
+NUM_L1_CH to NUM_L1_CH+NUM_L5_CH-1 are L5 channels and take L5 pairs. With
+EN_L5 = 0 there are no L5 channels and L5 pairs are ignored.
+
+Ports
+-----
+
+=====================  =====  ==================================================
+Port                   Dir    Meaning
+=====================  =====  ==================================================
+i_l1_pair_valid        in     One L1 pair, i_l1_pair_sc = 20n for pair n
+i_l1_pair, _sc         in     s0 is the earlier sample
+i_l5_pair_valid        in     One L5 pair, i_l5_pair_sc = 4n
+i_l5_pair, _sc         in
+i_cmt_valid, i_cmt     in     Host commit from gnl_time (trk_cmt_t)
+o_cmt_ready            out    High when a commit can be taken
+o_cmt_done_valid, _ch  out    One-cycle pulse when a commit has been applied
+i_upd_valid, i_upd     in     Loop update from gnl_loop (nco_upd_t)
+o_upd_ready            out    High when an update can be taken
+o_chip_req             out    Chip request to gnl_code
+i_chip_valid, i_chips  in     The two chips, CHIP_LAT cycles after the request
+o_dump_valid, o_dump   out    Dump to gnl_loop (dump_t), held until i_dump_ready
+i_dump_ready           in
+i_meas_arm, i_meas_sc  in     Measurement epoch request
+o_meas_valid, o_meas   out    One measurement record (meas_t) per cycle, no stall
+o_meas_done            out    Pulse when every channel of the epoch has written
+o_overrun[band]        out    Pulse when a pair was refused because its ring was full
+o_late_upd             out    Pulse when a loop update arrived after its epoch
+o_dump_drop            out    Pulse when a dump was lost because the FIFO was full
+o_ch_enabled           out    One bit per channel
+=====================  =====  ==================================================
+
+Samples
+-------
+
+A sample component (3-bit sign and magnitude) has the value
+``(sign ? -1 : 1) * (2 * mag + 1)``, and both components are 0 when the
+sample's blank flag is set. We number the samples of a channel's band in
+order. The first sample of L1 pair n is at SC = 20n and the second at 20n+10.
+For L5 pair n they are at 4n and 4n+2. We call the distance between the two
+samples of a pair the half-pair step H (10 for L1, 2 for L5).
+
+Scheduler
+---------
+
+Each band has a ring of RING_DEPTH = 4 pairs. A landing pair is appended to a
+queue of passes in arrival order (L1 first when both bands land in the same
+cycle). If its band already holds four pairs that have not finished issuing,
+the pair is refused and o_overrun pulses for that band one cycle later. A
+refused pair is not served by any channel.
+
+The scheduler runs one pass at a time. When a pass starts, its channel mask
+is the set of channels of the pass's band that are enabled or have a start
+commit pending. Each cycle the lowest channel in the mask whose previous
+service has left the pipeline is issued and removed from the mask, and the
+pass ends with its last issue. A pass with an empty mask takes one cycle.
+Because enable, start and disable all take effect inside a service, every
+enabled channel is served exactly once for every accepted pair of its band,
+in pair order. A concurrent assertion checks that every channel of a pass's
+mask is issued exactly once.
+
+A channel is written back 10 cycles after it is issued and can be issued
+again in the 11th cycle. At the fastest test rate (an input sample every third
+core cycle) an L5 pair lands every 12 cycles, so a channel is never held up by
+its own previous service at that rate. At the product rate a full load of 48
+L1 and 24 L5 channels needs 168 services per 240 cycles, plus one cycle per
+pass to load its mask (174 cycles).
+
+Carrier NCO and wipe-off
+------------------------
+
+The carrier phase θ is 32 bits in cycles times 2^32 and wraps. The carrier
+rate is a signed 32-bit number of cycles per sample times 2^32. Sample s1 has
+the phase θ0 + rate, and the next pair starts at θ0 + 2 * rate (with the rate
+change described under epochs). The 32-bit count carr_cycles gains the signed
+number of times the phase wrapped, so ``carr_cycles * 2^32 + θ`` is the
+unwrapped phase.
+
+The table is indexed by the top six bits of the phase, k = θ >> 26:
+
+* ``COS[k] = round(7.5 * cos(2 * pi * (k + 0.5) / 64))``
+* ``SIN[k] = COS[(k - 16) mod 64]``
+
+No entry is a tie for rounding and every value lies in -7 to 7. With the
+sample values i and q the wiped components are
+
+* ``I' = i * COS[k] + q * SIN[k]``
+* ``Q' = q * COS[k] - i * SIN[k]``
+
+which is a multiplication by exp(-j θ). ``|I'|`` and ``|Q'|`` never exceed 77.
+
+Code NCO
+--------
+
+The code phase is an integer chip code_chip (0 to code_len-1) and a 32-bit
+fraction code_frac. The code rate is unsigned 32-bit chips per sample times
+2^32, so it is below one chip per sample. The phase belongs to the start of a
+sample's interval, and the sample covers the code from its phase to its phase
+plus the rate. With f0 the fraction at s0 and r the rate we form the sums
+
+* ``f1 = f0 + r`` (33 bits, the phase of s1 relative to the chip of s0)
+* ``f2 = f0 + 2 * r`` (34 bits)
+* ``f2n = f0 + r + rn`` (34 bits, rn is the candidate new rate below)
+
+All tap positions below are relative to c, the integer chip of s0.
+
+Code epochs
+-----------
+
+An epoch is the step at which code_chip wraps from code_len-1 to 0. With L =
+code_len there are two cases in a pair.
+
+* Split: ``f1 >= 2^32`` and c = L-1. s0 is the last sample of the period and
+  s1 the first of the next.
+* Boundary: not split, and either c = L-1 with ``f2 >= 2^32`` or c = L-2 with
+  ``f2 >= 2^33``. s1 is the last sample of the period and the first sample of
+  the next pair is the first of the next period.
+
+code_len must be at least 3. The step across the epoch always uses the old
+rates. The new rates (below) apply from the first sample after the epoch. In a
+split pair the state after the pair therefore holds f2n, the carrier phase
+``θ0 + rate + rate_new`` and the new rates, and in a boundary pair it holds
+f2, ``θ0 + 2 * rate`` and the new rates. The prompt chip advances by
+``adv = f2n >> 32`` in a split pair and ``f2 >> 32`` otherwise, and
+``code_chip = c + adv``, less L when that reaches L.
+
+Chip window and the chip service
+--------------------------------
+
+The state holds four chips, w[0..3] = chips c-1 to c+2, each with a valid bit.
+gnl_code keeps its own pointer per channel. A request with ``advance = a``
+returns the chip at the pointer in i_chips[0] and the next one in i_chips[1]
+exactly CHIP_LAT (3) cycles later, then moves the pointer by a, and
+``restart`` puts the pointer back to chip 0 first. Our pointer runs
+``debt`` chips behind c+3. After a start debt is 3, and in steady state it is
+0.
+
+Every service requests ``fetch = min(2, debt + adv)``. The returned chips are
+placed into an extended window of six positions E[0..5] (chips c-1 to c+4).
+E[0..3] come from w, E[4..5] start invalid, and the first ``fetch`` returned
+chips go to positions 4-debt and 5-debt, marked valid. After the pair the
+window is E[adv..adv+3] and debt becomes ``debt + adv - fetch``. A start
+requests with restart set and finds w all invalid, so the start pair only
+sees chips 0 and 1, and the window fills within a few pairs. Only the first,
+partial dump is affected.
+
+Taps and chip weights
+---------------------
+
+Each of the seven taps has an offset tap_off[t] (signed, 1/256 chip, relative
+to prompt), clamped to -256..256. Taps 2, 3 and 4 are early, prompt and late.
+Taps 0, 1, 5 and 6 serve the multipath monitor and are always zero with
+EN_MPMON = 0.
+
+A tap's interval for a sample starts at the sample's phase plus the offset.
+For s0 that start is f0 and the end is f1. For s1 the start is f1 and the end
+is g1, which is f2n in a split pair and f2 otherwise. With F the start or end,
+its position is ``P(F) = (F >> 24) + off`` (an integer in 1/256 chip), and the
+chip index is ``P >> 8`` (floor). For each sample
+
+* ``k = (P(start) >> 8) + 1`` selects chips a = E[k] and b = E[k+1],
+* an edge lies inside the interval when ``P(end) >> 8 != P(start) >> 8``,
+* the overlap is ``x = ((P(end) mod 256) << 24) | (end mod 2^24)``, the part
+  of the interval past the edge, in 2^-32 chip.
+
+The weight of chip b is x divided by the rate of the sample, which is r for
+s0 and, for s1, rn in a split pair and r otherwise. We keep a normalized
+reciprocal of every code rate so that no divide is needed per sample. For a
+rate R above zero, ``e`` is its number of leading zeros (0 to 31),
+``top = ((R << e) mod 2^32) >> 16`` and ``rec = floor((2^31 - 1) / top)``, a
+16-bit value. R = 0 gives e = 0 and rec = 0. The weight in 1/32 of the sample
+is then
+
+* ``xt = ((x << e) mod 2^32) >> 16``
+* ``m = min(32, (xt * rec + 2^25) >> 26)`` when an edge lies inside, else 0.
+
+The chip factor h (in 1/16) is 16 when m = 0 or a = b, and 16 - m when the
+chips differ. It is 0 when a is invalid, or m > 0 and b is invalid. A chip
+bit 1 stands for -1, so the factor is -h when a = 1 and h otherwise. The tap
+contribution of a sample is ``I' * factor`` and ``Q' * factor`` (at most
+1,232 in magnitude).
+
+As an example, an L1 channel at zero Doppler has r = 2^30 (a quarter chip per
+sample, e = 1, rec = 65535). A prompt sample starting at chip fraction 0.875
+has its edge 0.125 chip in, so x = 2^29, xt = 16384, m = 16 and h = 0 if the
+two chips differ. Without the weights, early minus late would stay at zero
+over a range of code phases and the DLL would wander.
+
+Accumulation and dumps
+----------------------
+
+Each tap has a 24-bit signed I and Q accumulator. An addition that would leave
+the range saturates to -2^23 or 2^23 - 1. With c0 and c1 the contributions of
+s0 and s1 and A the accumulator:
+
+* no epoch: ``A = sat(A + (c0 + c1))``,
+* boundary: the dump is ``sat(A + (c0 + c1))`` and A becomes 0,
+* split: the dump is ``sat(A + c0)`` and A becomes c1.
+
+Saturation can only happen on an L5 channel with a coherent full-scale input.
+
+=============  ====================================================================
+dump_t field   Value
+=============  ====================================================================
+ch, band       The channel and its band
+gen            The channel's generation before any commit applied at this epoch
+partial        1 for the first dump after a start
+sc             SC of the first sample after the epoch (pair SC + H when split, + 2H otherwise)
+ms_count       Number of epochs since the start, 0 for the first dump
+carr_phase     Carrier phase of the first sample after the epoch
+tap_i, tap_q   The seven dumped sums
+=============  ====================================================================
+
+Dumps enter a four-entry FIFO towards gnl_loop, in service order. A dump that
+finds the FIFO full is dropped and o_dump_drop pulses one cycle later.
+
+Pending configuration
+---------------------
+
+Each channel has one pending commit and one pending loop update, kept in two
+1R1W RAMs with a valid flag each, plus its enable flag and its generation
+(gen). A commit or update is taken when ready is high, then an iterative
+divider forms the reciprocal of its code rate (18 cycles), and the entry is
+written. The write waits while its channel is between issue and the event
+stage (the first three cycles of a service), so a service never sees half of
+an entry. gnl_time must not send a second commit to a channel before the
+first has completed.
+
+=============  ===========================================================================
+Commit kind    Effect
+=============  ===========================================================================
+CMT_CFG        New chan_cfg_t (tap_off, code_len, rec_corr, rec_meas) at the next epoch.
+               Rates and phases are left alone.
+CMT_NCO        New carrier and code rates at the next epoch. Phases continue.
+CMT_START      Starts the channel on the first pair whose SC is at or after start_sc,
+               with code_chip 0, code_frac and carr_phase from the commit, both rates,
+               the configuration, cleared taps and ms_count 0.
+CMT_DISABLE    Disables the channel in its next service. The open taps are discarded.
+=============  ===========================================================================
+
+A CMT_CFG, CMT_NCO or CMT_DISABLE to a channel that is not enabled completes at
+once. It sets the channel's gen and clears its pending update, and has no
+other effect, because a start carries the whole configuration. A start and a
+disable also clear the pending update. The channel's gen becomes the commit's
+gen when the commit is applied. o_cmt_done_valid pulses with the channel one
+cycle after the commit is applied.
+
+A loop update is stored only if its channel is enabled and its gen equals the
+channel's gen at the time of the write. Otherwise it is dropped. A newer
+update replaces a stored one. At an epoch, the candidate new rates are chosen
+as follows:
+
+1. a pending CMT_NCO gives its rates, and any pending update is dropped,
+2. otherwise a pending update gives its rates if its gen equals the gen the
+   channel will have after this epoch (a pending CMT_CFG changes it),
+3. otherwise the rates stay.
+
+Every epoch consumes the pending update, applied or not. A loop update
+computed from dump n therefore applies from epoch n+1, and an update computed
+before a commit never lands after it.
+
+A dump is owed an update when it is not partial. We count owed dumps per
+channel (saturating at 3), counting at the event stage of the epoch service,
+taking one off for every stored update and for every non-partial dump that is
+dropped. A stored update that finds two or more owed dumps arrived after its
+epoch, and o_late_upd pulses. Such an update is applied at the next epoch. A
+start or a disable clears the count.
+
+Measurement epochs
+------------------
+
+A pair that lands while i_meas_arm is high and whose SC equals i_meas_sc
+belongs to the measurement epoch. i_meas_sc must be a multiple of 20, so both
+bands have a pair there. Every channel that is enabled in its service of that
+pair, or starts on it, writes one meas_t through o_meas_valid three cycles
+after issue. The record holds the state at the first sample of the pair
+(code_chip, code_frac, carr_phase, carr_cycles, carr_rate, code_rate,
+ms_count) and the channel's gen. A channel disabled in that service still
+writes. o_meas_done pulses once both bands' passes for the epoch have written
+(L1 only with EN_L5 = 0). Dropping i_meas_arm clears the epoch.
+
+Reset
+-----
+
+gnl_trk runs on the core clock and i_rst_n is the core reset. A reset disables
+every channel, clears every pending commit and update, every generation, the
+pair rings, the pipeline and the dump FIFO. Dumps, commits and updates in
+flight are lost. The RAM contents are not cleared, which is safe because a
+channel only reads its state after a start. o_cmt_ready and o_upd_ready are low
+while i_rst_n is low, and pairs that land during reset are ignored. A commit or
+update can be taken in the first cycle after the reset ends.
+
+Latencies
+---------
+
+=======================================  ==================================
+Step                                     Cycles after issue
+=======================================  ==================================
+State, commit and update RAM read        0
+Commit applied, enable flag, gen         2 (flags change at the end of it)
+Chip request on o_chip_req               3
+Chips on i_chips                         6
+Measurement record                       3
+State write-back, next issue allowed     10, 11
+Dump into the FIFO, o_dump_valid         11
+=======================================  ==================================
+
+Configuration and status fields
+-------------------------------
+
+chan_cfg_t carries tap_off[7], code_len (added for this unit, the channel's
+code length in chips), rec_corr and rec_meas. gnl_trk uses tap_off and
+code_len, and carries the two record flags for gnl_time. nco_set_t gives
+carr_rate (signed), code_rate, carr_phase and code_frac.
+
+Verification
+------------
+
+The unit tests in dv/unit/trk run the RTL against a NumPy model written from
+this page and compare every dump and measurement record bit for bit, together
+with the count of commit completions, late updates, dropped dumps and
+overruns.
+
+==================  ===================================================================
+Test                What it shows
+==================  ===================================================================
+trk_single_clean    One L1 channel on a noise-free C/A signal, fixed NCO, 5 ms
+trk_single_noisy    The same with noise
+trk_split           Short code at off-rate replicas, both split and boundary epochs
+trk_nco_commit      NCO commit at an epoch, and the measured phase equals a plain
+                    per-sample sum of the old and new rates
+trk_cfg_commit      Configuration commit changes the taps and leaves the rates
+trk_stale_upd       Update from an older gen is dropped, late updates are counted
+trk_start_disable   Disable clears a pending update, a stale update is dropped, restart
+trk_sched8          Four L1 and four L5 channels, jittered pairs at the fastest rate,
+                    measurement epoch
+trk_full_load       48 L1 and 24 L5 channels at the product rate, no overrun
+trk_overrun         Eight L5 pairs in eight cycles, the overrun is flagged and L1 is
+                    unaffected
+trk_dump_drop       Dump port held off, the FIFO keeps four dumps and the rest are
+                    dropped and counted
+trk_nompmon         EN_MPMON = 0, the four monitor taps stay zero
+trk_reset           Reset in mid-traffic, then a start commit in the first cycle after
+                    it, with no stale dump afterwards
+trk_el_smooth       16 L1 channels at zero Doppler stepped by 1/64 chip, early minus
+                    late rises at every step and matches a floating-point reference
+==================  ===================================================================
