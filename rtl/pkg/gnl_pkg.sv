@@ -46,6 +46,7 @@ package gnl_pkg;
   localparam int unsigned NC_W = 32;
   localparam int unsigned NC_CELLS_PER_WORD = 8;
   localparam int unsigned NC_MAX_MS = 64;
+  localparam int unsigned NC_SUM_W = 48;
   localparam int unsigned SNAP_SAMPLES = 40920;
   localparam int unsigned SNAP_MS = 20;
   localparam int unsigned ACQ_MS_SAMPLES = 2046;
@@ -126,6 +127,7 @@ package gnl_pkg;
     logic [3:0]       agc_win_log2;
     logic [HIST_W-1:0] agc_target;
     logic [2:0]       agc_step;
+    logic [7:0]       agc_blank_limit;
     logic [3:0]       stuck_win_log2;
   } fe_band_cfg_t;
 
@@ -265,6 +267,7 @@ package gnl_pkg;
   // Tracking channel configuration
   typedef struct packed {
     logic [NUM_TAPS-1:0][TAP_OFF_W-1:0] tap_off;
+    logic [CHIP_W-1:0]                  code_len;
     logic                               rec_corr;
     logic                               rec_meas;
   } chan_cfg_t;
@@ -337,6 +340,7 @@ package gnl_pkg;
     logic [GEN_W-1:0]   gen;
     nco_set_t           nco;
     logic [SC_W-1:0]    start_sc;
+    logic               refused;
   } start_req_t;
 
   typedef struct packed {
@@ -373,6 +377,7 @@ package gnl_pkg;
     logic [RATE_W-1:0]  carr_rate;
     logic [PHASE_W-1:0] code_phase;
     logic [NUM_TAPS-1:0][15:0] tap_amp;
+    logic [15:0]        mp_asym;
   } ch_status_t;
 
   // Record types

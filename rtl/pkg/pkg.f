@@ -1,0 +1,2 @@
+gnl_pkg.sv
+gnl_reg_pkg.sv
