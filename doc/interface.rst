@@ -1,0 +1,704 @@
+Interface
+=========
+
+Gunnel-GNSS is seen from outside through two front-end sample ports, an
+AXI4-Lite register slave, an AXI4 write master that puts records into rings
+in system memory, one interrupt line and a PPS output. The host programs the
+front ends, the acquisition job queue and the tracking channels through the
+registers, and reads results from the rings. This page specifies everything
+visible at those ports. The arithmetic behind the values in the records is in
+the unit specifications under ``doc/spec``.
+
+Ports and clocks
+----------------
+
+There are two clock domains. The sample domain runs on ``i_sample_clk``
+(40.92 MHz in the product) and holds only the ADC capture, the time-mark
+synchronizer and the AGC outputs. Everything else, both AXI interfaces
+included, runs on ``i_core_clk`` (491.04 MHz, twelve times the sample clock,
+of unknown phase). Tests may run the sample clock up to one third of the core
+clock.
+
+====================  ======  =====  ======  ============================================================
+Port                  Dir     Width  Clock   Meaning
+====================  ======  =====  ======  ============================================================
+i_sample_clk          in      1      n/a     Sample clock of both front ends
+i_sample_rst_n        in      1      async   Sample-domain reset, active low
+i_l1_i, i_l1_q        in      4      sample  L1 ADC codes, two's complement
+i_l5_i, i_l5_q        in      4      sample  L5 ADC codes, two's complement (unused if EN_L5 = 0)
+i_time_mark           in      1      async   Time-mark input, captured to one sample
+o_agc_l1, o_agc_l5    out     8      sample  AGC words to the RF chip
+i_core_clk            in      1      n/a     Core clock
+i_core_rst_n          in      1      async   Core reset, active low, and ARESETn of both AXI interfaces
+i_s_axil_*            in/out         core    AXI4-Lite slave, 16-bit address, 32-bit data
+o_m_axi_*, i_m_axi_*  in/out         core    AXI4 write master, 32-bit address, 64-bit data
+o_irq                 out     1      core    Level interrupt, OR of the sticky status bits under the mask
+o_pps                 out     1      core    Pulse per second
+====================  ======  =====  ======  ============================================================
+
+The AXI4 master has no read channels. Its attributes are fixed: ``awid`` is 0,
+``awlen`` is 7, ``awsize`` is 3 (8 bytes), ``awburst`` is INCR, ``awcache`` is
+``0011`` (normal, bufferable, modifiable) and ``awprot`` is 0. Every beat has
+all strobes set.
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+==========  =======  =========================================================
+Parameter   Default  Meaning
+==========  =======  =========================================================
+NUM_LANES   128      Acquisition lanes
+NUM_L1_CH   48       L1 C/A tracking channels, numbered 0 to NUM_L1_CH - 1
+NUM_L5_CH   24       L5 tracking channels, numbered NUM_L1_CH upwards
+EN_L5       1        0 removes the L5 path and channels, its ports stay unused
+EN_MPMON    1        0 removes the multipath taps 0, 1, 5 and 6
+CODE_CHIPS  1023     Length of the acquisition code buffer in chips
+JOB_DEPTH   8        Acquisition job queue entries (at most 8)
+==========  =======  =========================================================
+
+The host reads the values of a build from ``BUILD0`` and ``BUILD1``.
+
+Resets
+------
+
+Each domain has its own active-low reset, synchronized inside the block and
+used synchronously. No port accepts a transfer while the logic behind it is in
+reset: the AXI4-Lite ``awready``, ``wready``, ``arready``, ``bvalid`` and
+``rvalid`` and the master's ``awvalid`` and ``wvalid`` are held low, and
+front-end samples are ignored. The first core cycle after the synchronized
+reset ends can already accept an AXI4-Lite request.
+
+A core reset alone clears every register, job, channel and ring to its reset
+value. ``i_core_rst_n`` is also ARESETn of both AXI interfaces, so the
+interconnect and the memory behind the master must be reset with it. A burst
+cut off by the reset is never completed by the block, and a write response
+that arrives after the reset is not expected. After a core reset the channel
+shadow registers are filled with their reset values by an internal sweep of
+``17 x NUM_CH`` cycles. A channel register access during the sweep is
+accepted and answered once the sweep has finished.
+
+A sample reset alone leaves the core running. The asynchronous sample FIFO is
+always reset as a whole, and samples taken while either side is in reset are
+discarded. The core then sets the sticky ``SAMPLE_RESTART`` status bit, clears
+``TIMEBASE.VALID``, and aborts a snapshot capture in progress with an
+acquisition record of status ``ACQ_ABORT_RESTART``. SC keeps counting the
+samples that reach the core, so after a restart it no longer matches the
+number of samples the ADC delivered. The host re-arms the time base by writing
+``TIMEBASE.REARM`` once it has re-established time.
+
+Register map
+------------
+
+The slave decodes 16-bit byte addresses of 32-bit registers. Every access must
+be a whole, aligned word with all four write strobes set. A read or write of
+an unmapped address, a write of a read-only register, and a write with
+partial strobes end in SLVERR and change nothing. ``awprot`` and ``arprot``
+are ignored. Write-only registers read as zero.
+
+Access types used below:
+
+====  =========================================================
+Type  Meaning
+====  =========================================================
+RO    Read only, writes end in SLVERR
+RW    Read and write
+W1C   Sticky, set by hardware, a write of one clears the bit
+WO    Write only, the write starts an action, reads return zero
+====  =========================================================
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======  ============  =====  ==========  =========================================================================
+Offset  Name          Type   Reset       Fields
+======  ============  =====  ==========  =========================================================================
+0x0000  ID            RO     0x474E4C53  Block identifier
+0x0004  VERSION       RO     0x00010000  Register map version
+0x0008  BUILD0        RO     build       [15:0] NUM_LANES, [23:16] NUM_L1_CH, [31:24] L5 channels (0 if EN_L5 = 0)
+0x000C  BUILD1        RO     build       [15:0] CODE_CHIPS, [19:16] JOB_DEPTH, [24] EN_L5, [25] EN_MPMON
+0x0010  CTRL          RW     0           [0] MEAS_EN, [1] PPS_EN
+0x0014  STATUS        W1C    0           Sticky status, see below
+0x0018  IRQ_MASK      RW     0           One enable per STATUS bit
+0x001C  REFUSE        W1C    0           Sticky refusal causes, see below
+0x0020  SC_LO         RO     0           SC[31:0], a read also latches SC[63:32] into SC_HI
+0x0024  SC_HI         RO     0           SC[63:32] as latched by the last SC_LO read
+0x0028  TIMEBASE      RO/WO  0           [0] VALID (RO), [1] REARM (WO, sets VALID)
+0x0030  PPS_NEXT_LO   RW     0           Next PPS SC, low word, staged until PPS_NEXT_HI is written
+0x0034  PPS_NEXT_HI   RW     0           Next PPS SC, high word, a write loads both halves
+0x0038  PPS_PERIOD    RW     40920000    Samples between PPS edges (one second)
+0x003C  PPS_WIDTH     RW     4092000     Samples o_pps stays high (100 ms)
+0x0040  TMARK_LO      RO     0           SC of the last time mark, low word, a read latches TMARK_HI
+0x0044  TMARK_HI      RO     0           High word as latched by the last TMARK_LO read
+0x0048  MEAS_NEXT_LO  RW     0           Next measurement epoch in L1 pairs (SC / 20), low word, staged
+0x004C  MEAS_NEXT_HI  RW     0           High word, a write loads both halves
+0x0050  MEAS_PERIOD   RW     204600      Epoch period in L1 pairs of 20 samples (100 ms)
+0x0054  MEAS_SKIPPED  RO     0           Epochs skipped since MEAS_EN was last set, saturating
+0x0058  MEAS_STATUS   RO     0           [0] armed, [1] draining, [15:8] records left in the latch buffer
+======  ============  =====  ==========  =========================================================================
+
+STATUS and IRQ_MASK bits:
+
+===  ==============  ============================================================
+Bit  Name            Set when
+===  ==============  ============================================================
+0    SAMPLE_RESTART  The sample domain was reset alone
+1    SAMPLES_LOST    The sample FIFO overflowed
+2    TRK_OVERRUN_L1  The tracking scheduler overran its L1 pair ring
+3    TRK_OVERRUN_L5  The tracking scheduler overran its L5 pair ring
+4    LATE_UPD        A loop update reached the datapath after its epoch
+5    DUMP_DROP       A tracking dump was lost
+6    REFUSED         A request was refused, the cause is in REFUSE
+7    ACQ_RING_ERR    The acquisition ring stopped on an error response
+8    MEAS_RING_ERR   The measurement ring stopped on an error response
+9    CORR_RING_ERR   The correlation ring stopped on an error response
+10   RING_DROP       A record was dropped by any ring
+11   ACQ_REC         An acquisition record became visible (write pointer moved)
+12   MEAS_REC        The last record of a measurement epoch left the latch buffer
+13   MEAS_SKIP       A measurement epoch was skipped
+14   TMARK           A time mark was captured
+15   PPS             o_pps rose
+16   CMT_DONE        A channel commit was applied or cleared
+===  ==============  ============================================================
+
+``o_irq`` is high while ``STATUS & IRQ_MASK`` is not zero. A status event and
+a write of one to the same bit in the same cycle leave the bit set.
+
+REFUSE bits. A refused request ends in SLVERR, changes nothing else, and sets
+``STATUS.REFUSED`` and every cause bit that applies:
+
+===  ==========  =======================================================================================================
+Bit  Name        Request refused
+===  ==========  =======================================================================================================
+0    PENDING     Any write to a channel (other than CANCEL) whose commit is still pending, a seed to such an L5 channel
+1    MARGIN      A START whose start SC is less than START_MARGIN (4,092) samples ahead of SC
+2    QUEUE_FULL  A job submitted while JOB_DEPTH jobs are held
+3    NC          A search job with NC of 0 or above 64
+4    VERIFY      A search job with A of 0, B of 0 or above A, V of 0, or VERIFY_PEAKS of 0 or above 4
+5    SPACING     A channel commit or start with tap offsets out of range (see Channel programming)
+6    CODE_LEN    A code length of 0, above CODE_CHIPS for a job, or above 10,230 for a channel
+7    BIT_SYNC    A seed whose L1 channel has no bit sync
+8    HANDOFF     A job whose hand-off channel is absent, not L1, enabled, reserved or has a commit pending
+9    RESERVED    A CMD write to a channel reserved by a job
+10   SEED_CH     A seed with EN_L5 = 0, an L1 channel that is not L1, or an L5 channel that is absent, not L5 or enabled
+11   BAD_CMD     A CMD with more than one bit set, or a START to an enabled channel
+12   RING_CFG    A ring ADDR or SIZE write while the ring is enabled, or SIZE outside 1 to 16
+===  ==========  =======================================================================================================
+
+Front end, interference mitigation and decimation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each band has a front-end block at ``0x0100 + 0x40 x band`` and a mitigation
+block at ``0x0200 + 0x40 x band`` (band 0 is L1, band 1 is L5). The fields are
+those of ``fe_band_cfg_t``, ``fe_band_status_t``, ``imit_cfg_t``,
+``imit_status_t``, ``dec_cfg_t`` and ``dec_status_t``, whose meaning is given in
+``doc/spec/fe.rst``, ``doc/spec/imit.rst`` and ``doc/spec/dec.rst``.
+Configuration fields reach the units the cycle after the register write.
+Signed status fields are sign-extended.
+
+======  =========  ====  =====  ============================================================================================================
+Offset  Name       Type  Reset  Fields
+======  =========  ====  =====  ============================================================================================================
+0x00    FE_CFG0    RW    0      [3:0] dc_shift, [7:4] agc_win_log2, [11:8] stuck_win_log2, [14:12] agc_step, [16] agc_en, [31:24] agc_manual
+0x04    FE_CFG1    RW    0      [15:0] agc_target, [23:16] agc_blank_limit
+0x08    FE_STATUS  RO    0      [7:0] agc_word, [15:8] stuck, [16] saturated
+0x0C    FE_DC      RO    0      [15:0] dc_i, [31:16] dc_q
+0x10    FE_HIST01  RO    0      [15:0] hist[0], [31:16] hist[1]
+0x14    FE_HIST23  RO    0      [15:0] hist[2], [31:16] hist[3]
+0x18    FE_HIST45  RO    0      [15:0] hist[4], [31:16] hist[5]
+0x1C    FE_HIST67  RO    0      [15:0] hist[6], [31:16] hist[7]
+======  =========  ====  =====  ============================================================================================================
+
+======  ================  ====  =====  =============================================================================================================================================
+Offset  Name              Type  Reset  Fields
+======  ================  ====  =====  =============================================================================================================================================
+0x00    IMIT_CFG0         RW    0      [0] blank_en, [2:1] notch_en, [4:3] notch_track, [11:8] blank_frac_log2, [15:12] notch_mu_log2, [19:16] notch_rho_log2, [31:24] blank_holdoff
+0x04    IMIT_CFG1         RW    0      [8:0] blank_thresh
+0x08    IMIT_NOTCH_INIT   RW    0      [15:0] notch_freq_init[0], [31:16] notch_freq_init[1]
+0x0C    IMIT_BLANK_COUNT  RO    0      blank_count
+0x10    IMIT_NOTCH_FREQ   RO    0      [15:0] notch_freq[0], [31:16] notch_freq[1]
+0x14    IMIT_NOTCH_DEPTH  RO    0      [15:0] notch_depth[0], [31:16] notch_depth[1]
+======  ================  ====  =====  =============================================================================================================================================
+
+======  ==========  ====  =====  =========================================================================
+Offset  Name        Type  Reset  Fields
+======  ==========  ====  =====  =========================================================================
+0x0300  DEC_L1_TRK  RW    0      [15:0] rq_target, [19:16] rq_loop_log2, [20] rq_freeze, [31:24] rq_manual
+0x0304  DEC_L1_ACQ  RW    0      Same fields for the L1 acquisition stream
+0x0308  DEC_L5_TRK  RW    0      Same fields for the L5 tracking stream
+0x030C  DEC_STATUS  RO    0      [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
+======  ==========  ====  =====  =========================================================================
+
+The L5 blocks read as zero and accept writes when EN_L5 = 0.
+
+Code memory
+~~~~~~~~~~~
+
+======  =========  ====  =====  ========================================================================
+Offset  Name       Type  Reset  Fields
+======  =========  ====  =====  ========================================================================
+0x0400  CMEM_ADDR  RW    0      [11:0] word address of the next CMEM_DATA write
+0x0404  CMEM_DATA  WO    n/a    32 chips, written to the code memory at CMEM_ADDR, which then increments
+======  =========  ====  =====  ========================================================================
+
+The chip order within a word is given in ``doc/spec/code.rst``. The host must
+not rewrite words that a running job or an enabled channel is reading, and the
+block does not check it.
+
+Acquisition job descriptor
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor registers stage one ``job_t``. They keep their values after a
+submit, so the next job only needs the fields that change.
+
+======  ===============  ====  ==========  ============================================================================================================================
+Offset  Name             Type  Reset       Fields
+======  ===============  ====  ==========  ============================================================================================================================
+0x0500  JOB_CTRL         RW    0x00000100  [1:0] kind (0 search, 1 capture), [2] new_capture, [3] search_thresh_en, [4] handoff_en, [11:8] attempts, [22:16] handoff_ch
+0x0504  JOB_TAG          RW    0           [15:0] tag, returned in the record
+0x0508  JOB_CODE_POLY    RW    0           [13:0] poly_a, [29:16] poly_b
+0x050C  JOB_CODE_INIT    RW    0           [13:0] init_a, [29:16] init_b
+0x0510  JOB_CODE_LEN     RW    0x03FF0000  [13:0] len_a, [29:16] code_len
+0x0514  JOB_CODE_CTRL    RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [27:16] mem_base
+0x0518  JOB_CENTRE_RATE  RW    0           centre_rate, signed
+0x051C  JOB_BINS         RW    0x07FE0000  [14:0] start_bin, [30:16] bin_count
+0x0520  JOB_DWELL        RW    0x0203230A  [6:0] nc_ms (10), [10:8] a_tests (3), [14:12] b_needed (2), [20:16] v_ms (3), [26:24] verify_peaks (2)
+0x0524  JOB_ALPHA        RW    0           [15:0] alpha
+0x0528  JOB_TIMING       RW    0x00640064  [15:0] penalty_ms (100), [31:16] confirm_ms (100)
+0x052C  JOB_SUBMIT       WO    n/a         Any write submits the staged descriptor
+0x0530  JOBQ_STATUS      RO    0           [3:0] entries held, [15:8] entry held mask, [16] engine busy, [17] full
+0x0534  JOBQ_LAST        RO    0           [2:0] entry index of the last accepted job
+======  ===============  ====  ==========  ============================================================================================================================
+
+The meaning of the search fields is in ``doc/spec/det.rst``.
+
+L1-to-L5 seeding
+~~~~~~~~~~~~~~~~
+
+======  =========  ====  =====  ==============================================================
+Offset  Name       Type  Reset  Fields
+======  =========  ====  =====  ==============================================================
+0x0600  SEED_BIAS  RW    0      code_bias of the seed request
+0x0604  SEED_REQ   WO    n/a    [6:0] L1 channel, [14:8] L5 channel, the write requests a seed
+======  =========  ====  =====  ==============================================================
+
+Rings
+~~~~~
+
+Ring r (0 acquisition, 1 measurement, 2 correlation) has its block at
+``0x0700 + 0x20 x r``.
+
+======  ===========  =====  =====  =================================================================
+Offset  Name         Type   Reset  Fields
+======  ===========  =====  =====  =================================================================
+0x00    RING_ADDR    RW     0      [31:6] base address of the ring, bits [5:0] read as zero
+0x04    RING_SIZE    RW     1      [4:0] log2 of the ring size in records, 1 to 16
+0x08    RING_WP      RO     0      [15:0] hardware write pointer, in records
+0x0C    RING_RP      RW     0      [15:0] host read pointer, in records, masked to the ring size
+0x10    RING_CTRL    RW/WO  0      [0] ENABLE (RW), [1] REARM (WO)
+0x14    RING_STATUS  RO     0      [0] stopped, [1] full, [2] re-arm waiting, [6:4] bursts in flight
+0x18    RING_DROPS   RO     0      Records dropped since the ring was last armed, saturating
+0x1C    RING_ERRORS  RO     0      Error responses since the ring was last armed, saturating
+======  ===========  =====  =====  =================================================================
+
+Tracking channels
+~~~~~~~~~~~~~~~~~
+
+Channel c has its block at ``0x4000 + 0x80 x c``. L1 channels come first,
+then the L5 channels. An access to a channel at or above the build's channel
+count ends in SLVERR. Words 0x00 to 0x40 are the channel's shadow registers.
+They are read and written by the host only and reach the datapath through the
+commit commands of ``CH_CMD``.
+
+======  ==================  ====  ==========  ==============================================================================================================
+Offset  Name                Type  Reset       Fields
+======  ==================  ====  ==========  ==============================================================================================================
+0x00    CH_TAP01            RW    0x03800300  [9:0] tap_off[0], [25:16] tap_off[1]
+0x04    CH_TAP23            RW    0x00000380  [9:0] tap_off[2], [25:16] tap_off[3]
+0x08    CH_TAP45            RW    0x00800080  [9:0] tap_off[4], [25:16] tap_off[5]
+0x0C    CH_TAP6             RW    0x00000100  [9:0] tap_off[6], [16] rec_corr, [17] rec_meas
+0x10    CH_CODE_POLY        RW    0           [13:0] poly_a, [29:16] poly_b
+0x14    CH_CODE_INIT        RW    0           [13:0] init_a, [29:16] init_b
+0x18    CH_CODE_LEN         RW    0x03FF0000  [13:0] len_a, [29:16] code_len
+0x1C    CH_CODE_CTRL        RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [27:16] mem_base
+0x20    CH_LOOP_PLL         RW    0           [15:0] pll_k1, [31:16] pll_k2
+0x24    CH_LOOP_FD          RW    0           [15:0] fll_k1, [31:16] dll_k1
+0x28    CH_LOOP_CTRL        RW    0           [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
+0x2C    CH_CARR_RATE        RW    0           nco_set_t.carr_rate
+0x30    CH_CODE_RATE        RW    0           nco_set_t.code_rate
+0x34    CH_CARR_PHASE       RW    0           nco_set_t.carr_phase
+0x38    CH_CODE_FRAC        RW    0           nco_set_t.code_frac
+0x3C    CH_START_LO         RW    0           start SC, low word
+0x40    CH_START_HI         RW    0           start SC, high word
+0x44    CH_CMD              WO    n/a         [0] COMMIT_CFG, [1] COMMIT_NCO, [2] START, [3] DISABLE, [4] CANCEL
+0x48    CH_STATE            RO    0           [0] pending, [1] enabled, [2] reserved, [7:4] generation, [9:8] kind of the last commit, [14:12] reserving job
+0x50    CH_STAT_FLAGS       RO    n/a         [0] locked, [1] bit_sync, [2] false_lock, [31:16] cn0
+0x54    CH_STAT_SLIPS       RO    n/a         [15:0] slips
+0x58    CH_STAT_PROMPT_I    RO    n/a         prompt_i, sign-extended
+0x5C    CH_STAT_PROMPT_Q    RO    n/a         prompt_q, sign-extended
+0x60    CH_STAT_CARR_RATE   RO    n/a         carr_rate
+0x64    CH_STAT_CODE_PHASE  RO    n/a         code_phase
+0x68    CH_STAT_AMP01       RO    n/a         [15:0] tap_amp[0], [31:16] tap_amp[1]
+0x6C    CH_STAT_AMP23       RO    n/a         [15:0] tap_amp[2], [31:16] tap_amp[3]
+0x70    CH_STAT_AMP45       RO    n/a         [15:0] tap_amp[4], [31:16] tap_amp[5]
+0x74    CH_STAT_AMP6        RO    n/a         [15:0] tap_amp[6], [31:16] mp_asym
+======  ==================  ====  ==========  ==============================================================================================================
+
+
+The shadow words are not reset by the register reset itself. After a core
+reset an internal sweep writes the reset values above into every channel, and
+the reset taps are -1, -0.5, -0.5, 0, +0.5, +0.5 and +1 chip. ``CH_STAT_*``
+reads fetch ``ch_status_t`` from the loop engine through its status port at
+the time of the read, so two reads of one channel can come from different
+updates.
+
+Channel programming
+-------------------
+
+A channel is programmed in two steps. The host writes the shadow words, which
+changes nothing in the datapath, and then writes ``CH_CMD`` with exactly one
+bit set. Each command bumps the channel's 4-bit commit generation, travels to
+the tracking datapath as one ``trk_cmt_t``, and sets the channel's pending
+flag until gnl_trk reports the commit done. Dumps and loop updates carry the
+generation they were computed under, and the datapath drops any from an older
+one, so an update computed before a command never lands after it.
+
+==========  ==============  =========================================================================
+Command     trk_cmt_t kind  What goes with it
+==========  ==============  =========================================================================
+COMMIT_CFG  CMT_CFG         Tap offsets, record options and code length in ``cfg``. The loop
+                            configuration goes to gnl_loop. The code setup goes to gnl_code only if
+                            the channel is disabled. NCO rates and loop state are left alone.
+COMMIT_NCO  CMT_NCO         Rates and phases in ``nco``. gnl_loop reinitializes its filters from them
+                            with the new generation.
+START       CMT_START       Everything above plus ``start_sc``. Code setup, loop configuration and
+                            reinit are all sent. The channel must be disabled.
+DISABLE     CMT_DISABLE     Nothing. gnl_trk clears the channel's pending loop update.
+CANCEL      CMT_DISABLE     As DISABLE, and accepted while a commit is pending.
+==========  ==============  =========================================================================
+
+A configuration or NCO commit applies at the channel's next code epoch. A
+start applies at the pair that begins at ``start_sc`` (the first pair that
+begins at or after it, if ``start_sc`` is not a pair boundary). A NCO commit
+wins over a loop update at the same epoch because the update carries the old
+generation.
+
+The checks made on a command, in terms of the REFUSE causes, are:
+
+* every command: RESERVED if a job holds the channel, BAD_CMD if more than
+  one bit is set, PENDING if a commit is still pending (CANCEL excepted),
+* COMMIT_CFG and START: SPACING unless the early tap (tap 2) lies 13 to 256
+  (0.05 to 1 chip) before prompt, the late tap (tap 4) 13 to 256 after it, the
+  prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5 and 6 lie
+  within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230,
+* START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the command
+  is checked, and BAD_CMD if the channel is enabled.
+
+For example, to start channel 5 about 1 ms ahead the host writes the shadow
+words, reads ``SC_LO`` and ``SC_HI``, writes ``SC + 40,920`` to
+``CH_START_LO`` and ``CH_START_HI``, writes 0x4 to ``CH_CMD``, and polls
+``CH_STATE.pending`` until it clears.
+
+CANCEL is how the host withdraws a start it no longer wants, for example one
+programmed far ahead. It always leaves the channel disabled. gnl_trk keeps
+one commit per channel, so the DISABLE sent for a CANCEL must replace the
+commit still pending there, and gnl_trk answers the two with one done. The
+pending flag is set by every commit and cleared by the next done for the
+channel, and a commit and a done in the same cycle leave it set.
+
+The write response of a command returns after the commit has been accepted by
+gnl_trk, or at once with SLVERR if it was refused. A shadow word can be read
+at any time and returns what the host wrote last, never the active value.
+
+Starts from the loop engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gnl_loop requests starts for acquisition hand-offs and L1-to-L5 seeds
+(``start_req_t``). They pass through the same path as a host START, with a
+generation bump, the channel's own tap offsets, loop configuration and record
+options from its shadow, and ``nco`` and ``start_sc`` from the request. The
+code setup comes from the job's descriptor for an L1 hand-off and from the
+shadow for an L5 channel. A start for a channel with a pending commit waits
+(``o_start_ready`` low) until the commit is done. A start is accepted and
+dropped, with no commit, if it has ``refused`` set, if its ``start_sc`` is
+less than 4,092 samples ahead of SC (a stale hand-off), or if it is for an L5
+channel whose generation no longer matches the one sent with the seed because
+the host has programmed the channel since. A dropped hand-off start never
+confirms, so its job ends through the confirmation window.
+
+Seeding
+~~~~~~~
+
+A write of ``SEED_REQ`` reads the L1 channel's status from gnl_loop and sends
+``seed_req_t`` with the L5 channel's current generation and ``SEED_BIAS``. It
+is refused with BIT_SYNC if the L1 channel has no bit sync, SEED_CH if the
+channel numbers do not name an L1 and a disabled, unreserved L5 channel of the
+build, and PENDING if the L5 channel has a commit pending. The write response
+returns once gnl_loop has taken the request.
+
+Acquisition jobs
+----------------
+
+A write of ``JOB_SUBMIT`` copies the staged descriptor into a free queue entry.
+It is refused with QUEUE_FULL when all JOB_DEPTH entries are held. A search
+job (kind 0) is also refused with NC, VERIFY or CODE_LEN as listed in the
+REFUSE table, and a capture job (kind 1) is checked for the queue and the
+hand-off channel only. An ``attempts`` value of 0 behaves as 1.
+
+With ``handoff_en`` set, the hand-off channel must be an L1 channel of the
+build that is disabled, not reserved and has no commit pending, or the job is
+refused with HANDOFF. The check and the reservation are made in the same
+cycle, and no host command can fall between them because the slave serves
+one request at a time. The channel stays reserved until the job's record is
+handed to the record master, and every ``CH_CMD`` write to it is refused with
+RESERVED in the meantime. Shadow writes to a reserved channel are accepted, so
+the host can set the taps a hand-off will use.
+
+An entry is held from acceptance until its one record is handed to the record
+master, whatever the outcome. Entries that are ready to run are issued to
+gnl_det round robin as ``job_issue_t`` (entry index, attempt from 1, and
+``force_capture``), and other jobs run while a job waits for a confirmation
+or a penalty.
+
+A result from gnl_det without a hand-off is final and becomes the job's record
+at once. A result with a hand-off parks in its entry, and the confirmation
+window of ``confirm_ms`` milliseconds starts. The loop engine answers with a
+``confirm_t`` that carries the entry index.
+
+* Lock within the window: the record is written with status
+  ``ACQ_ACQUIRED``.
+* No lock, or the window expires: it is a false alarm. The channel is
+  disabled with a CMT_DISABLE, and the entry waits ``penalty_ms``
+  milliseconds and is issued again with ``attempt + 1`` and ``force_capture``
+  set, while ``attempt < attempts``.
+* Otherwise the parked result is written with status ``ACQ_FALSE_ALARM``.
+
+Milliseconds are counted in samples (one tick per 40,920 samples counted by
+the core), so a window of N ms ends between N - 1 and N ms after it starts. A
+lock and a window expiry in the same cycle count as a lock. A confirmation
+for an entry that is not waiting is ignored.
+
+Time base
+---------
+
+SC is the 64-bit count of samples popped from the sample FIFO, and every time
+in the registers and records is an SC value. ``SC_LO`` returns the live low
+word and latches the high word for the next ``SC_HI`` read.
+
+The time base is invalid after a core reset and after every sample restart,
+and the host makes it valid with ``TIMEBASE.REARM``. While it is invalid no
+PPS edge is made and no measurement epoch is armed.
+
+PPS rises one cycle after the sample whose SC equals ``PPS_NEXT`` when
+``PPS_EN`` is set, stays high for ``PPS_WIDTH`` samples, and ``PPS_NEXT``
+advances by ``PPS_PERIOD``. A ``PPS_NEXT`` value that SC has already passed
+never fires, and the host must program a new one.
+
+A time mark is carried through the sample FIFO on the sample it coincides
+with. ``TMARK`` holds that sample's SC and ``STATUS.TMARK`` is set. A later
+mark overwrites an unread one.
+
+Measurement epochs
+~~~~~~~~~~~~~~~~~~
+
+An epoch is an L1 pair boundary, so it is programmed in pairs of 20 samples
+(``MEAS_NEXT`` and ``MEAS_PERIOD``). With ``MEAS_EN`` set and the time base
+valid, the next epoch is armed in gnl_trk as soon as the latch buffer is
+empty, provided it lies more than 40 samples ahead of SC. ``o_meas_arm`` is
+then held high, with ``o_meas_sc`` equal to 20 x ``MEAS_NEXT``, until
+``i_meas_done``. ``MEAS_NEXT`` then advances by
+``MEAS_PERIOD``. gnl_trk writes one ``meas_t`` per channel enabled at the
+epoch and then raises ``i_meas_done``, also when no channel was enabled. Only
+then do the records go to the measurement ring, in the order gnl_trk wrote
+them. An epoch that comes within 40 samples while the buffer is still armed or
+draining is skipped, counted in ``MEAS_SKIPPED`` and flagged by
+``STATUS.MEAS_SKIP``. A record never mixes two epochs. The host should
+program ``MEAS_NEXT`` ahead of SC before it sets ``MEAS_EN``, because every
+epoch that SC has already passed is counted as skipped while the block steps
+through them, one every two cycles.
+
+Records and rings
+-----------------
+
+Every record is 64 bytes, written as one INCR burst of eight 64-bit beats at
+``RING_ADDR + 64 x index``. Multi-byte fields are little-endian, and signed
+fields are two's complement. Byte 0 holds the record type.
+
+Acquisition record (type 0x01), from ``acq_result_t``:
+
+====  ====  =================================================
+Byte  Size  Field
+====  ====  =================================================
+0     1     0x01
+1     1     status (``acq_status_e``)
+2     1     [2:0] entry index, [7:4] attempt
+3     1     [0] saturated, [1] handoff, [4:2] peaks_verified
+4     2     tag
+6     1     [6:0] hand-off channel, [7] handoff_en of the job
+7     1     [2:0] tests_run, [5:3] tests_passed
+8     8     capture_sc
+16    4     floor
+20    4     threshold
+24    4     crossings
+28    4     cycles
+32    8     peak 0, then peaks 1 to 3 at 40, 48 and 56
+====  ====  =================================================
+
+A peak is 8 bytes: the cell value in bytes 0 to 3, the code bin in bytes 4
+and 5, the Doppler bin sign-extended to a byte in byte 6, and zero in byte 7.
+
+Measurement record (type 0x02), from ``meas_t``:
+
+====  ====  =====================
+Byte  Size  Field
+====  ====  =====================
+0     1     0x02
+1     1     [0] band (0 L1, 1 L5)
+2     1     channel
+3     1     generation
+4     4     ms_count
+8     8     epoch SC
+16    2     code_chip
+20    4     code_frac
+24    4     carr_phase
+28    4     carr_cycles
+32    4     carr_rate
+36    4     code_rate
+40    24    zero
+====  ====  =====================
+
+Correlation record (type 0x03), from ``corr_t``. It is written only for
+channels whose last configuration commit or start had ``rec_corr`` set:
+
+====  ====  ======================================================================
+Byte  Size  Field
+====  ====  ======================================================================
+0     1     0x03
+1     1     [0] band, [1] partial, [2] locked
+2     1     channel
+3     1     generation
+4     4     ms_count
+8     8     sc
+16    4     carr_phase
+20    2     cn0
+22    42    tap_i[k] at 22 + 6k and tap_q[k] at 25 + 6k (k = 0 to 6), 3 bytes each
+====  ====  ======================================================================
+
+Ring rules
+~~~~~~~~~~
+
+A ring of size 2^n holds at most 2^n - 1 records. It is full when the slot
+after the last one handed out is the host's read pointer. The write pointer
+moves only when a burst's response comes back OKAY (or EXOKAY), in order,
+so every record below ``RING_WP`` is in memory. The host consumes records
+from ``RING_RP`` up to ``RING_WP`` and then writes ``RING_RP``.
+
+Up to four bursts of any rings wait for responses at once on ID 0. The
+sources are served round robin. A correlation dump that arrives while four
+are queued is dropped and counted, because the loop engine cannot be held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Measurement or correlation ring full
+     - The record is dropped and RING_DROPS counts it.
+   * - Acquisition ring full
+     - The record waits, and gnl_det is held (``o_res_ready`` low) until the host moves RING_RP.
+   * - Error response (SLVERR or DECERR)
+     - The ring stops, RING_ERRORS counts it, STATUS sets the ring's error bit, and the write pointer stays below the failed record.
+   * - Response for a burst behind the error
+     - Counted in RING_DROPS whatever its response. The write pointer does not move.
+   * - Record for a stopped or disabled ring
+     - Dropped and counted. An acquisition job still ends and releases its entry and reservation.
+
+Setting ``ENABLE`` on a disabled ring, or writing ``RING_CTRL`` with both
+``ENABLE`` and ``REARM`` set, arms the ring once its bursts in flight have
+returned. Arming clears the stop, ``RING_DROPS`` and ``RING_ERRORS``. Enabling
+also sets ``RING_WP`` and ``RING_RP`` to zero, while re-arming continues at
+``RING_WP``, so the failed record's slot is written again. Clearing
+``ENABLE`` drops every later record and lets bursts in flight finish.
+``RING_ADDR`` and ``RING_SIZE`` can be written only while the ring is
+disabled.
+
+Interrupts
+----------
+
+``o_irq`` is a level, high while any STATUS bit under IRQ_MASK is set. Every
+STATUS bit is sticky and is cleared only by writing one to it. The host
+clears the bits it has handled, and the line falls the cycle after the write
+if nothing else is pending.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Read and write of one register arrive in the same cycle
+     - The slave serves one request at a time. When a read and a write wait together, the kind not served last goes first, and after reset a read goes first. So after a write the read returns the old value, and after a read it returns the new one.
+   * - A status event and a W1C write of the same bit in one cycle
+     - The bit stays set.
+   * - Host commit and loop update at one epoch
+     - The commit wins, because the update carries the old generation and gnl_trk drops it.
+   * - Host command and a loop start for one channel
+     - Both go through one engine. Whichever is taken first makes the channel pending. A host command is then refused with PENDING, and a loop start waits.
+   * - Host command and a job submit naming the same channel
+     - They cannot interleave. Both go through the slave one at a time, and the submit reserves the channel in the same cycle as its check.
+   * - Two jobs naming one hand-off channel
+     - The second is refused with HANDOFF while the first holds the channel.
+   * - False-alarm disable and a pending start on the hand-off channel
+     - The disable replaces the start in gnl_trk, which answers both with one done.
+   * - Snapshot capture and a search
+     - A capture is a job, so gnl_det never runs one while a search reads the snapshot (``doc/spec/det.rst``).
+   * - Confirmation and window expiry in the same cycle
+     - A lock wins.
+   * - Records from two sources ready in the same cycle
+     - Served round robin. The order between rings is free.
+   * - Host writes ``RING_RP`` while a burst is launched
+     - The ring's fullness uses the new pointer from the cycle after the write.
+   * - Host writes code memory that a running job or channel reads
+     - Not checked. The host must avoid it.
+
+What was run
+------------
+
+The unit tests in ``dv/unit/time`` run gnl_time alone at four L1 and two L5
+channels and a job depth of four. The testbench has its own AXI4-Lite host
+tasks, an AXI4 memory model whose write responses can be delayed or turned
+into SLVERR, and stand-ins for gnl_det, gnl_trk and gnl_loop. Expected record
+bytes are built by the testbench from the record tables above, not taken from
+the design.
+
+===============  ==========================================================================
+Test             What it shows
+===============  ==========================================================================
+time_regs        Reset values, build registers, unmapped and read-only accesses, partial
+                 strobes, W1C status with the interrupt, the SC latch, the code memory
+                 window, and that include/gnl_regs.h matches the package
+time_same_cycle  A read and a write of one register in the same cycle, in both orders,
+                 on a local register and on a channel shadow word
+time_refusals    Every REFUSE cause, each on its own, and two causes at once
+time_commit      Configuration, NCO and start commits with what goes to gnl_trk, gnl_code
+                 and gnl_loop, the pending flag, cancel, and a stale L5 loop start
+time_queue_full  QUEUE_FULL with every entry held, and an entry freed by its record
+time_ring_error  An error response stops the ring, the record behind it and a later one
+                 are dropped and counted, their jobs end, and re-arm rewrites the slot
+time_ring_okay   The write pointer waits for the OKAY response
+time_acq_full    A full acquisition ring holds ``o_res_ready`` low until RING_RP moves
+time_handoff     Reservation at acceptance, HANDOFF and RESERVED refusals, a false alarm
+                 with disable, penalty and forced-capture retry, an ACQ_FALSE_ALARM record
+                 that releases the channel, and an ACQ_ACQUIRED record
+time_reset       Core reset with three beats of a burst sent, no handshake during reset,
+                 a read and a write taken in the first cycle after reset
+time_meas        PPS edge and width, epoch arming, measurement records, and a skipped epoch
+time_corr        Correlation records filtered by rec_corr, and drops on a full ring
+===============  ==========================================================================
+
+gnl_time sees a sample reset only through ``i_fe_evt.sample_restart``. These
+tests do not drive it, so the clearing of ``TIMEBASE.VALID`` by a sample
+restart is not exercised here.

@@ -1,0 +1,5 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/lib/lib.f
+-F ../../../rtl/time/time.f
++incdir+.
+tb_time.sv

@@ -1,0 +1,914 @@
+// Test bodies of tb_time, included inside the module
+
+task automatic test_regs();
+  logic [31:0] value;
+  wait_sweep();
+
+  // Identification and build
+  rd_check(REG_ID, 32'h474E_4C53, "ID");
+  rd_check(REG_VERSION, 32'h0001_0000, "VERSION");
+  rd_check(REG_BUILD0, 32'h0204_0008, "BUILD0");
+  rd_check(REG_BUILD1, 32'h0304_03FF, "BUILD1");
+
+  // Reset values
+  rd_check(REG_CTRL, 0, "CTRL reset");
+  rd_check(REG_STATUS, 0, "STATUS reset");
+  rd_check(REG_IRQ_MASK, 0, "IRQ_MASK reset");
+  rd_check(REG_REFUSE, 0, "REFUSE reset");
+  rd_check(REG_TIMEBASE, 0, "TIMEBASE reset");
+  rd_check(REG_PPS_PERIOD, 40_920_000, "PPS_PERIOD reset");
+  rd_check(REG_PPS_WIDTH, 4_092_000, "PPS_WIDTH reset");
+  rd_check(REG_MEAS_PERIOD, 204_600, "MEAS_PERIOD reset");
+  rd_check(REG_JOB_CTRL, 32'h0000_0100, "JOB_CTRL reset");
+  rd_check(REG_JOB_CODE_LEN, 32'h03FF_0000, "JOB_CODE_LEN reset");
+  rd_check(REG_JOB_BINS, 32'h07FE_0000, "JOB_BINS reset");
+  rd_check(REG_JOB_DWELL, 32'h0203_230A, "JOB_DWELL reset");
+  rd_check(REG_JOB_TIMING, 32'h0064_0064, "JOB_TIMING reset");
+  rd_check(ring_reg(2, RING_SIZE), 1, "RING_SIZE reset");
+  rd_check(ring_reg(1, RING_CTRL), 0, "RING_CTRL reset");
+  rd_check(ch_reg(5, CH_TAP01), 32'h0380_0300, "CH_TAP01 reset");
+  rd_check(ch_reg(5, CH_TAP23), 32'h0000_0380, "CH_TAP23 reset");
+  rd_check(ch_reg(0, CH_TAP45), 32'h0080_0080, "CH_TAP45 reset");
+  rd_check(ch_reg(3, CH_TAP6), 32'h0000_0100, "CH_TAP6 reset");
+  rd_check(ch_reg(2, CH_CODE_LEN), 32'h03FF_0000, "CH_CODE_LEN reset");
+  rd_check(ch_reg(2, CH_CARR_RATE), 0, "CH_CARR_RATE reset");
+  rd_check(ch_reg(1, CH_STATE), 0, "CH_STATE reset");
+
+  // Plain read and write, with the field reaching the unit
+  wr(REG_FE_BASE + REG_FE_STRIDE + FE_CFG0, 32'hA5_01_7_3_2_1);
+  rd_check(REG_FE_BASE + REG_FE_STRIDE + FE_CFG0, 32'hA501_7321, "FE_CFG0 L5");
+  check(fe_cfg[BAND_L5].agc_manual == 8'hA5 && fe_cfg[BAND_L5].dc_shift == 4'h1
+        && fe_cfg[BAND_L5].agc_win_log2 == 4'h2 && fe_cfg[BAND_L5].agc_en
+        && fe_cfg[BAND_L5].agc_step == 3'h7, "FE_CFG0 fields at the port");
+  wr(ch_reg(4, CH_CODE_RATE), 32'hDEAD_BEEF);
+  rd_check(ch_reg(4, CH_CODE_RATE), 32'hDEAD_BEEF, "shadow word");
+
+  // Errors: unmapped, read-only, partial strobes, absent channel
+  rd(16'h0800, value, 2'b10);
+  rd(16'h00FC, value, 2'b10);
+  rd(ch_reg(NUM_CH, CH_TAP01), value, 2'b10);
+  rd(ch_reg(0, 16'h004C), value, 2'b10);
+  wr(REG_ID, 32'h1, 2'b10);
+  wr(REG_SC_LO, 32'h1, 2'b10);
+  wr(ring_reg(0, RING_WP), 32'h1, 2'b10);
+  wr(ch_reg(0, CH_STATE), 32'h1, 2'b10);
+  begin
+    logic [1:0] resp;
+    axil_write(REG_IRQ_MASK, 32'hFFFF, resp, 4'h3);
+    check(resp == 2'b10, "partial strobes refused");
+    rd_check(REG_IRQ_MASK, 0, "partial write changed nothing");
+  end
+  rd_check(REG_REFUSE, 0, "protocol errors set no cause");
+
+  // Sticky status, mask and interrupt
+  tmark_req = 1'b1;
+  tick(6);
+  tmark_req = 1'b0;
+  rd(REG_STATUS, value);
+  check(value[ST_TMARK], "TMARK status set");
+  check(!irq, "no interrupt while masked");
+  wr(REG_IRQ_MASK, 32'(1) << ST_TMARK);
+  tick(2);
+  check(irq, "interrupt with the bit unmasked");
+  wr(REG_STATUS, 32'(1) << ST_TMARK);
+  tick(2);
+  check(!irq, "interrupt cleared by W1C");
+  rd_check(REG_STATUS, 0, "STATUS after W1C");
+
+  // SC latch
+  @(negedge clk);
+  sc_jump_val = 64'h0000_0012_3450_0000;
+  sc_jump_req = 1'b1;
+  @(negedge clk);
+  sc_jump_req = 1'b0;
+  rd(REG_SC_LO, value);
+  check(value[31:20] == 12'h345, "SC_LO");
+  rd_check(REG_SC_HI, 32'h12, "SC_HI latched by the SC_LO read");
+
+  // Code memory window
+  wr(REG_CMEM_ADDR, 32'd5);
+  fork
+    wr(REG_CMEM_DATA, 32'hCAFE_F00D);
+    begin
+      wait_for(cmem_we, 50, "code memory write");
+      check(cmem_addr == 12'd5 && cmem_wdata == 32'hCAFE_F00D, "code memory write contents");
+    end
+  join
+  rd_check(REG_CMEM_ADDR, 32'd6, "CMEM_ADDR increments");
+  rd_check(REG_CMEM_DATA, 32'd0, "CMEM_DATA reads zero");
+endtask
+
+// Read and write of one register issued in the same cycle
+task automatic same_cycle(input logic [15:0] addr, input logic [31:0] data,
+                          output logic [31:0] read_value);
+  logic [31:0] got;
+  @(negedge clk);
+  araddr = addr;
+  arvalid = 1'b1;
+  awaddr = addr;
+  wdata = data;
+  wstrb = 4'hF;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  rready = 1'b1;
+  bready = 1'b1;
+  fork
+    begin
+      do @(posedge clk); while (!arready);
+      @(negedge clk) arvalid = 1'b0;
+      do @(posedge clk); while (!rvalid);
+      got = rdata;
+    end
+    begin
+      do @(posedge clk); while (!awready);
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+      do @(posedge clk); while (!bvalid);
+      check(bresp == 2'b00, "same-cycle write OKAY");
+    end
+  join
+  @(negedge clk);
+  rready = 1'b0;
+  bready = 1'b0;
+  read_value = got;
+endtask
+
+task automatic test_same_cycle();
+  logic [31:0] value;
+
+  // Last request served was a write (reset), so the read goes first
+  wr(REG_IRQ_MASK, 32'h11);
+  same_cycle(REG_IRQ_MASK, 32'h22, value);
+  check(value == 32'h11, $sformatf("read first after a write: got 0x%0h", value));
+  rd_check(REG_IRQ_MASK, 32'h22, "write landed");
+
+  // Last request served was a read, so the write goes first
+  same_cycle(REG_IRQ_MASK, 32'h33, value);
+  check(value == 32'h33, $sformatf("write first after a read: got 0x%0h", value));
+
+  // Same on a channel shadow word, which the register bus forwards
+  wait_sweep();
+  wr(ch_reg(1, CH_CARR_RATE), 32'h100);
+  same_cycle(ch_reg(1, CH_CARR_RATE), 32'h200, value);
+  check(value == 32'h100, $sformatf("shadow read first: got 0x%0h", value));
+  rd(REG_ID, value);
+  same_cycle(ch_reg(1, CH_CARR_RATE), 32'h300, value);
+  check(value == 32'h300, $sformatf("shadow write first: got 0x%0h", value));
+endtask
+
+task automatic test_refusals();
+  logic [31:0] value;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0001_0000, 4);
+
+  // MARGIN: a start only 100 samples ahead
+  wr(ch_reg(1, CH_START_LO), sc[31:0] + 32'd100);
+  wr(ch_reg(1, CH_START_HI), sc[63:32]);
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, 13'(1) << RF_MARGIN, "MARGIN");
+
+  // BAD_CMD: two command bits
+  expect_refusal(ch_reg(1, CH_CMD), 32'h3, 13'(1) << RF_BAD_CMD, "BAD_CMD two bits");
+
+  // SPACING: early tap only 5/256 chip from prompt, then a multipath tap beyond 1 chip
+  wr(ch_reg(2, CH_TAP23), 32'h0000_03FB);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING early");
+  wr(ch_reg(2, CH_TAP23), 32'h0000_0380);
+  wr(ch_reg(2, CH_TAP45), 32'h0080_0101);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING late");
+  wr(ch_reg(2, CH_TAP45), 32'h0120_0080);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING multipath");
+  wr(ch_reg(2, CH_TAP45), 32'h0080_0080);
+
+  // CODE_LEN on a channel: zero and one past 10,230
+  wr(ch_reg(2, CH_CODE_LEN), 32'h0000_0000);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_CODE_LEN, "CODE_LEN zero");
+  wr(ch_reg(2, CH_CODE_LEN), 32'd10231 << 16);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_CODE_LEN, "CODE_LEN long");
+  wr(ch_reg(2, CH_CODE_LEN), 32'd10230 << 16);
+  wr(ch_reg(2, CH_CMD), 32'h1);
+  wait_not_pending(2);
+
+  // PENDING: hold the done back, then write again
+  cmt_auto_done = 0;
+  start_channel(0);
+  expect_refusal(ch_reg(0, CH_TAP01), 32'h0380_0300, 13'(1) << RF_PENDING, "PENDING shadow");
+  expect_refusal(ch_reg(0, CH_CMD), 32'h2, 13'(1) << RF_PENDING, "PENDING command");
+
+  // HANDOFF: pending channel, L5 channel, absent channel, enabled channel
+  job_ctrl_handoff(0);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF pending");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "refused jobs take no entry");
+  job_ctrl_handoff(4);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF not L1");
+  job_ctrl_handoff(9);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF absent");
+
+  // CANCEL is the one command taken while pending
+  wr(ch_reg(0, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
+  check(cmt_log[$].kind == CMT_DISABLE && cmt_log[$].ch == 0, "cancel sends a disable");
+  manual_done(0);
+  wait_not_pending(0);
+  cmt_auto_done = 1;
+
+  start_channel(1);
+  wait_not_pending(1);
+  check(ch_enabled[1], "channel 1 running");
+  job_ctrl_handoff(1);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF enabled");
+
+  // BAD_CMD: start of an enabled channel
+  wr(ch_reg(1, CH_START_LO), sc[31:0] + 32'd20000);
+  wr(ch_reg(1, CH_START_HI), sc[63:32]);
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, 13'(1) << RF_BAD_CMD,
+                 "BAD_CMD start while enabled");
+
+  // HANDOFF: reserved by an earlier job, and RESERVED on a command
+  job_ctrl_handoff(3);
+  wr(REG_JOB_SUBMIT, 1);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF reserved");
+  expect_refusal(ch_reg(3, CH_CMD), 32'h1, 13'(1) << RF_RESERVED, "RESERVED");
+  wr(REG_JOB_CTRL, 32'h100);
+
+  // NC, VERIFY and CODE_LEN on a job
+  wr(REG_JOB_DWELL, 32'h0203_2300);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_NC, "NC zero");
+  wr(REG_JOB_DWELL, 32'h0203_2341);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_NC, "NC 65");
+  wr(REG_JOB_DWELL, 32'h0203_2340);
+  wr(REG_JOB_SUBMIT, 1);
+  wr(REG_JOB_DWELL, 32'h0203_320A);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY B above A");
+  wr(REG_JOB_DWELL, 32'h0203_200A);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY A zero");
+  wr(REG_JOB_DWELL, 32'h0503_230A);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY five peaks");
+  wr(REG_JOB_DWELL, 32'h0200_230A);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY V zero");
+  wr(REG_JOB_DWELL, 32'h0203_230A);
+  wr(REG_JOB_CODE_LEN, 32'd1024 << 16);
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_CODE_LEN, "CODE_LEN job");
+  wr(REG_JOB_CODE_LEN, 32'd1023 << 16);
+
+  // Two causes at once
+  wr(REG_JOB_DWELL, 32'h0203_3200);
+  expect_refusal(REG_JOB_SUBMIT, 1, (13'(1) << RF_NC) | (13'(1) << RF_VERIFY), "NC and VERIFY");
+  wr(REG_JOB_DWELL, 32'h0203_230A);
+
+  // QUEUE_FULL: two jobs held, two more fill the queue
+  wr(REG_JOB_SUBMIT, 1);
+  wr(REG_JOB_SUBMIT, 1);
+  rd(REG_JOBQ_STATUS, value);
+  check(value[JOBQ_STATUS_FULL_BIT] && value[3:0] == 4'd4, "queue full");
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
+
+  // Seeds: no bit sync, wrong channels
+  expect_refusal(REG_SEED_REQ, 32'h0000_0401, 13'(1) << RF_BIT_SYNC, "BIT_SYNC");
+  bit_sync[1] = 1'b1;
+  expect_refusal(REG_SEED_REQ, 32'h0000_0404, 13'(1) << RF_SEED_CH, "SEED_CH L1 as L5");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0504, 13'(1) << RF_SEED_CH, "SEED_CH L5 as L1");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0601, 13'(1) << RF_SEED_CH, "SEED_CH absent L5");
+  wr(REG_SEED_BIAS, 32'h1234);
+  wr(REG_SEED_REQ, 32'h0000_0401);
+  check(seed_log.size() == 1 && seed_log[0].l1_ch == 1 && seed_log[0].l5_ch == 4
+        && seed_log[0].code_bias == 32'h1234, "seed request issued");
+
+  // Ring configuration
+  expect_refusal(ring_reg(RING_ACQ, RING_ADDR), 32'h2000, 13'(1) << RF_RING_CFG, "RING_CFG addr");
+  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 0, 13'(1) << RF_RING_CFG, "RING_CFG size 0");
+  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 17, 13'(1) << RF_RING_CFG, "RING_CFG size 17");
+  wr(ring_reg(RING_MEAS, RING_SIZE), 16);
+endtask
+
+task automatic job_ctrl_handoff(input int ch);
+  wr(REG_JOB_CTRL, 32'h100 | (32'(1) << JOB_CTRL_HANDOFF_EN_BIT)
+                   | (32'(ch) << JOB_CTRL_HANDOFF_CH_LSB));
+endtask
+
+task automatic manual_done(input int ch);
+  @(negedge clk);
+  force cmt_done_valid = 1'b1;
+  force cmt_done_ch = CH_W'(ch);
+  @(negedge clk);
+  release cmt_done_valid;
+  release cmt_done_ch;
+endtask
+
+task automatic test_commit();
+  logic [31:0] value;
+  trk_cmt_t    last;
+  int          lcfg_before;
+  int          ccfg_before;
+  int          reinit_before;
+  wait_sweep();
+
+  // Shadow contents
+  wr(ch_reg(1, CH_TAP01), 32'h0390_0310);
+  wr(ch_reg(1, CH_TAP23), 32'h0000_03C0);
+  wr(ch_reg(1, CH_TAP45), 32'h0070_0040);
+  wr(ch_reg(1, CH_TAP6), 32'h0003_00F0);
+  wr(ch_reg(1, CH_CODE_POLY), 32'h0204_03A6);
+  wr(ch_reg(1, CH_CODE_INIT), 32'h03FF_03FF);
+  wr(ch_reg(1, CH_CODE_CTRL), 32'h0000_00AA);
+  wr(ch_reg(1, CH_LOOP_PLL), 32'h0022_0011);
+  wr(ch_reg(1, CH_LOOP_FD), 32'h0044_0033);
+  wr(ch_reg(1, CH_LOOP_CTRL), 32'h0015_0055);
+  wr(ch_reg(1, CH_CARR_RATE), 32'h1111_1111);
+  wr(ch_reg(1, CH_CODE_RATE), 32'h2222_2222);
+  wr(ch_reg(1, CH_CARR_PHASE), 32'h3333_3333);
+  wr(ch_reg(1, CH_CODE_FRAC), 32'h4444_4444);
+
+  // Configuration commit leaves the NCO alone
+  lcfg_before = lcfg_count;
+  ccfg_before = ccfg_count;
+  reinit_before = reinit_count;
+  cmt_done_delay = 200;
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  last = cmt_log[$];
+  check(last.kind == CMT_CFG && last.ch == 1 && last.gen == 1, "CFG commit kind and generation");
+  check(last.cfg.tap_off[0] == 10'h310 && last.cfg.tap_off[1] == 10'h390
+        && last.cfg.tap_off[2] == 10'h3C0 && last.cfg.tap_off[4] == 10'h040
+        && last.cfg.tap_off[5] == 10'h070 && last.cfg.tap_off[6] == 10'h0F0
+        && last.cfg.rec_corr && last.cfg.rec_meas && last.cfg.code_len == 14'd1023,
+        "CFG commit fields");
+  check(last.nco == '0 && last.start_sc == '0, "CFG commit carries no NCO");
+  check(lcfg_count == lcfg_before + 1 && lcfg.pll_k1 == 16'h11 && lcfg.pll_k2 == 16'h22
+        && lcfg.fll_k1 == 16'h33 && lcfg.dll_k1 == 16'h44 && lcfg.lock_thresh == 16'h55
+        && lcfg.alpha_log2 == 4'h5 && lcfg.fll_en, "loop configuration written");
+  check(ccfg_count == ccfg_before + 1 && ccfg_ch == 1 && ccfg.poly_a == 14'h3A6
+        && ccfg.poly_b == 14'h204 && ccfg.stages_a == 4'hA && ccfg.stages_b == 4'hA
+        && ccfg.code_len == 14'd1023, "code setup written to a disabled channel");
+  check(reinit_count == reinit_before, "no reinit on a configuration commit");
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT] && value[CH_STATE_GEN_LSB+:4] == 4'd1, "pending after commit");
+  wr(ch_reg(1, CH_CARR_RATE), 32'h5, 2'b10);
+  wait_not_pending(1);
+
+  // NCO commit carries the rates and phases and reinitializes the loop
+  wr(ch_reg(1, CH_CMD), 32'h2);
+  last = cmt_log[$];
+  check(last.kind == CMT_NCO && last.gen == 2 && last.nco.carr_rate == 32'h1111_1111
+        && last.nco.code_rate == 32'h2222_2222 && last.nco.carr_phase == 32'h3333_3333
+        && last.nco.code_frac == 32'h4444_4444 && last.cfg == '0, "NCO commit fields");
+  check(reinit_count == reinit_before + 1 && reinit_log[$] == {7'd1, 4'd2, last.nco},
+        "reinit with the committed NCO");
+  check(lcfg_count == lcfg_before + 1, "NCO commit leaves the loop configuration");
+  wait_not_pending(1);
+
+  // Start
+  cmt_done_delay = 20;
+  start_channel(1);
+  last = cmt_log[$];
+  check(last.kind == CMT_START && last.gen == 3, "START kind and generation");
+  check(last.nco.carr_rate == 32'h1111_1111 && last.cfg.tap_off[2] == 10'h3C0, "START fields");
+  wait_not_pending(1);
+  check(ch_enabled[1], "channel enabled after start");
+
+  // Configuration commit on a running channel leaves gnl_code alone
+  ccfg_before = ccfg_count;
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  check(ccfg_count == ccfg_before, "no code write to an enabled channel");
+  wait_not_pending(1);
+
+  // Cancel a pending NCO commit
+  cmt_auto_done = 0;
+  wr(ch_reg(1, CH_CMD), 32'h2);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h2, 13'(1) << RF_PENDING, "second commit while pending");
+  wr(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
+  last = cmt_log[$];
+  check(last.kind == CMT_DISABLE && last.gen == 4'd6, "cancel is a disable with a new generation");
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT], "pending until the disable is done");
+  manual_done(1);
+  wait_not_pending(1);
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_GEN_LSB+:4] == 4'd6 && value[CH_STATE_KIND_LSB+:2] == 2'(CMT_DISABLE),
+        "generation and last kind");
+
+  // Loop start for an L5 channel with a stale generation is dropped
+  begin
+    start_req_t s;
+    int         count_before;
+    count_before = cmt_log.size();
+    s = '0;
+    s.ch = 4;
+    s.gen = 4'd3;
+    s.start_sc = 64'd123456;
+    send_start(s);
+    tick(30);
+    check(cmt_log.size() == count_before, "stale L5 start dropped");
+    s.gen = 4'd0;
+    cmt_auto_done = 1;
+    send_start(s);
+    tick(60);
+    check(cmt_log.size() == count_before + 1 && cmt_log[$].kind == CMT_START && cmt_log[$].ch == 4
+          && cmt_log[$].gen == 4'd1 && cmt_log[$].start_sc == 64'd123456, "L5 start passed");
+  end
+endtask
+
+task automatic test_queue_full();
+  logic [31:0] value;
+  acq_result_t r;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0002_0000, 4);
+  for (int j = 0; j < JOB_DEPTH; j++) submit_job(j, 0, 0);
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 4'd4 && value[JOBQ_STATUS_FULL_BIT], "four jobs held");
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
+
+  // One job ends, one entry frees
+  run_jobs(1, 0);
+  r = make_result(issued[0].index, issued[0].job.tag, 0, 3);
+  send_result(r);
+  tick(40);
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 4'd3 && !value[JOBQ_STATUS_FULL_BIT], "entry released by its record");
+  submit_job(9, 0, 0);
+endtask
+
+// Lets gnl_time issue exactly count jobs; job_ready only changes on the falling edge
+task automatic run_jobs(input int count, input int seed_base);
+  int target;
+  int n;
+  target = issued.size() + count;
+  n = 0;
+  @(negedge clk);
+  job_ready = 1;
+  while (issued.size() < target && n < 1000) begin
+    @(negedge clk);
+    n++;
+  end
+  job_ready = 0;
+  check(issued.size() == target, "jobs issued");
+endtask
+
+task automatic test_ring_error();
+  logic [31:0] value;
+  acq_result_t r[5];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0003_0000, 4);
+  wr(REG_IRQ_MASK, 32'(1) << ST_ACQ_RING_ERR);
+  err_on_burst = 1;
+  hold_b = 1;
+
+  for (int j = 0; j < 3; j++) submit_job(20 + j, 0, 0);
+  run_jobs(3, 0);
+  for (int j = 0; j < 3; j++) begin
+    r[j] = make_result(issued[j].index, issued[j].job.tag, 0, 10 + j);
+    send_result(r[j]);
+  end
+  tick(60);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "no write pointer move before responses");
+  hold_b = 0;
+  tick(60);
+
+  rd_check(ring_reg(RING_ACQ, RING_WP), 1, "write pointer stops at the failed record");
+  rd(ring_reg(RING_ACQ, RING_STATUS), value);
+  check(value[RING_STATUS_STOPPED_BIT], "ring stopped");
+  rd_check(ring_reg(RING_ACQ, RING_ERRORS), 1, "one error");
+  rd_check(ring_reg(RING_ACQ, RING_DROPS), 1, "record behind the error dropped");
+  rd(REG_STATUS, value);
+  check(value[ST_ACQ_RING_ERR] && value[ST_RING_DROP], "error and drop status");
+  check(irq, "ring error interrupt");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "all three jobs ended");
+
+  // A record for the stopped ring is dropped and its job still ends
+  submit_job(30, 0, 0);
+  run_jobs(1, 0);
+  r[3] = make_result(issued[3].index, 30, 0, 13);
+  send_result(r[3]);
+  tick(20);
+  rd_check(ring_reg(RING_ACQ, RING_DROPS), 2, "record to a stopped ring dropped");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "job ended on a stopped ring");
+  check(aw_seen == 3, "no burst for a stopped ring");
+
+  // Re-arm and write again into the failed slot
+  wr(ring_reg(RING_ACQ, RING_CTRL), 32'h3);
+  tick(4);
+  rd(ring_reg(RING_ACQ, RING_STATUS), value);
+  check(!value[RING_STATUS_STOPPED_BIT], "re-armed");
+  rd_check(ring_reg(RING_ACQ, RING_DROPS), 0, "drops cleared by re-arm");
+  rd_check(ring_reg(RING_ACQ, RING_ERRORS), 0, "errors cleared by re-arm");
+  submit_job(31, 0, 0);
+  run_jobs(1, 0);
+  r[4] = make_result(issued[4].index, 31, 0, 14);
+  send_result(r[4]);
+  tick(60);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 2, "write pointer after re-arm");
+
+  expect_acq(bytes, r[0], ACQ_NOT_FOUND, 0, 0);
+  check_record(32'h0003_0000, bytes, "record 0");
+  expect_acq(bytes, r[4], ACQ_NOT_FOUND, 0, 0);
+  check_record(32'h0003_0040, bytes, "record in the re-armed slot");
+endtask
+
+task automatic test_ring_okay();
+  acq_result_t r;
+  logic [31:0] value;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0004_0000, 3);
+  hold_b = 1;
+  submit_job(40, 0, 0);
+  run_jobs(1, 0);
+  r = make_result(issued[0].index, 40, 0, 1);
+  send_result(r);
+  wait_for(m_bready, 200, "burst sent");
+  tick(300);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "write pointer holds while the response is out");
+  rd(REG_STATUS, value);
+  check(!value[ST_ACQ_REC], "no record status before OKAY");
+  rd(ring_reg(RING_ACQ, RING_STATUS), value);
+  check(value[RING_STATUS_INFLIGHT_LSB+:3] == 3'd1, "one burst in flight");
+  hold_b = 0;
+  tick(20);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 1, "write pointer after OKAY");
+  rd(REG_STATUS, value);
+  check(value[ST_ACQ_REC], "record status after OKAY");
+endtask
+
+task automatic test_acq_full();
+  acq_result_t r[2];
+  byte unsigned bytes[64];
+  int held;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0005_0000, 1);
+  submit_job(50, 0, 0);
+  submit_job(51, 0, 0);
+  run_jobs(2, 0);
+  r[0] = make_result(issued[0].index, 50, 0, 5);
+  send_result(r[0]);
+  tick(30);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 1, "first record written");
+
+  // The ring holds one record, so the second result waits
+  r[1] = make_result(issued[1].index, 51, 0, 6);
+  @(negedge clk);
+  res = r[1];
+  res_valid = 1'b1;
+  held = 0;
+  repeat (500) begin
+    @(posedge clk);
+    if (!res_ready) held++;
+  end
+  check(held == 500, "engine held while the acquisition ring is full");
+  fork
+    begin
+      do @(posedge clk); while (!res_ready);
+      @(negedge clk);
+      res_valid = 1'b0;
+    end
+  join_none
+  wr(ring_reg(RING_ACQ, RING_RP), 1);
+  tick(20);
+  check(!res_valid, "result taken after the host read");
+  tick(40);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "second record wrapped");
+  rd_check(ring_reg(RING_ACQ, RING_DROPS), 0, "nothing dropped");
+  expect_acq(bytes, r[1], ACQ_NOT_FOUND, 0, 0);
+  check_record(32'h0005_0040, bytes, "second record");
+endtask
+
+task automatic test_handoff();
+  logic [31:0] value;
+  acq_result_t r;
+  byte unsigned bytes[64];
+  int n;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0006_0000, 4);
+  wr(REG_JOB_TIMING, 32'h0001_0001);
+  wr(REG_JOB_CODE_POLY, 32'h0204_03A6);
+
+  // Reservation at acceptance, visible to the very next command
+  wr(REG_JOB_CTRL, 32'h200 | (32'(1) << JOB_CTRL_HANDOFF_EN_BIT) | (32'(2) << 16));
+  wr(REG_JOB_TAG, 32'd60);
+  wr(REG_JOB_SUBMIT, 1);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h2, 13'(1) << RF_RESERVED, "commit to reserved channel");
+  rd(ch_reg(2, CH_STATE), value);
+  check(value[CH_STATE_RESERVED_BIT] && value[CH_STATE_JOB_LSB+:3] == 3'd0, "reserved by job 0");
+  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "second job on the channel");
+  wr(ch_reg(2, CH_TAP01), 32'h0380_0300);
+
+  // First attempt: verified, started, then the loop reports no lock
+  run_jobs(1, 0);
+  check(issued[0].attempt == 1 && !issued[0].force_capture, "first attempt");
+  r = make_result(issued[0].index, 60, 1, 7);
+  send_result(r);
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 1, "job held while waiting for confirmation");
+  begin
+    start_req_t s;
+    s = '0;
+    s.job = issued[0].index;
+    s.ch = 2;
+    s.start_sc = sc + 64'd8000;
+    s.nco.carr_rate = 32'h77;
+    send_start(s);
+    tick(40);
+    check(cmt_log[$].kind == CMT_START && cmt_log[$].ch == 2 && cmt_log[$].nco.carr_rate == 32'h77,
+          "hand-off start passed to the datapath");
+    check(ccfg.poly_a == 14'h3A6 && ccfg.poly_b == 14'h204 && ccfg_ch == 2,
+          "hand-off code comes from the job");
+  end
+  tick(40);
+  send_confirm(issued[0].index, 0);
+  tick(10);
+  check(cmt_log[$].kind == CMT_DISABLE && cmt_log[$].ch == 2, "false alarm disables the channel");
+
+  // Second attempt after the penalty, with a forced capture
+  n = 0;
+  @(negedge clk);
+  job_ready = 1;
+  while (issued.size() < 2 && n < 400_000) begin
+    @(negedge clk);
+    n++;
+  end
+  job_ready = 0;
+  check(issued.size() == 2 && issued[1].attempt == 2 && issued[1].force_capture,
+        "re-issued with a forced capture");
+  rd(ch_reg(2, CH_STATE), value);
+  check(value[CH_STATE_RESERVED_BIT], "still reserved during retries");
+
+  // No confirmation at all: the window expires and the attempts are used up
+  r = make_result(issued[1].index, 60, 1, 8);
+  r.attempt = 2;
+  send_result(r);
+  n = 0;
+  do begin
+    tick(1000);
+    rd(ring_reg(RING_ACQ, RING_WP), value);
+    n++;
+  end while (value == 0 && n < 400);
+  check(value == 1, "false alarm record written");
+  expect_acq(bytes, r, ACQ_FALSE_ALARM, 1, 2);
+  check_record(32'h0006_0000, bytes, "false alarm record");
+  rd(ch_reg(2, CH_STATE), value);
+  check(!value[CH_STATE_RESERVED_BIT], "reservation released with the record");
+
+  // A second job locks on channel 3
+  wr(REG_JOB_CTRL, 32'h100 | (32'(1) << JOB_CTRL_HANDOFF_EN_BIT) | (32'(3) << 16));
+  wr(REG_JOB_TAG, 32'd61);
+  wr(REG_JOB_SUBMIT, 1);
+  run_jobs(1, 0);
+  r = make_result(issued[2].index, 61, 1, 9);
+  send_result(r);
+  tick(20);
+  send_confirm(issued[2].index, 1);
+  tick(60);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 2, "acquired record written");
+  expect_acq(bytes, r, ACQ_ACQUIRED, 1, 3);
+  check_record(32'h0006_0040, bytes, "acquired record");
+endtask
+
+task automatic test_reset();
+  logic [31:0] value;
+  acq_result_t r;
+  int beats;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0007_0000, 4);
+  wr(REG_IRQ_MASK, 32'hFFFF);
+
+  // Core reset with three beats of a burst sent
+  submit_job(70, 0, 0);
+  run_jobs(1, 0);
+  r = make_result(issued[0].index, 70, 0, 2);
+  fork
+    send_result(r);
+  join_none
+  beats = 0;
+  while (beats < 3) begin
+    @(posedge clk);
+    if (m_wvalid && m_wready) beats++;
+  end
+  @(negedge clk);
+  rst_n = 1'b0;
+  res_valid = 1'b0;
+  disable fork;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  arvalid = 1'b1;
+  awaddr = REG_IRQ_MASK;
+  araddr = REG_ID;
+  wdata = 32'h5;
+  repeat (8) begin
+    @(negedge clk);
+    check(!awready && !wready && !arready && !bvalid && !rvalid, "no slave handshake in reset");
+    check(!m_awvalid && !m_wvalid && !m_bready, "no master valid in reset");
+    check(!cmt_valid && !job_valid && !irq, "no outputs in reset");
+  end
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+
+  // A read waiting at reset release is taken in the first cycle
+  @(negedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+  check(arready, "read accepted in the first cycle after reset");
+  @(negedge clk);
+  arvalid = 1'b0;
+  rready = 1'b1;
+  do @(posedge clk); while (!rvalid);
+  check(rdata == 32'h474E_4C53 && rresp == 2'b00, "first read after reset");
+  @(negedge clk);
+  rready = 1'b0;
+
+  // State is back at reset values
+  rd_check(REG_IRQ_MASK, 0, "mask reset");
+  rd_check(ring_reg(RING_ACQ, RING_CTRL), 0, "ring disabled by reset");
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "write pointer reset");
+  rd_check(REG_JOBQ_STATUS, 0, "queue empty after reset");
+
+  // A write waiting at reset release is taken in the first cycle
+  @(negedge clk);
+  rst_n = 1'b0;
+  awaddr = REG_IRQ_MASK;
+  wdata = 32'h9;
+  wstrb = 4'hF;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  tick(4);
+  @(negedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+  check(awready && wready, "write accepted in the first cycle after reset");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  bready = 1'b1;
+  do @(posedge clk); while (!bvalid);
+  check(bresp == 2'b00, "first write after reset");
+  @(negedge clk);
+  bready = 1'b0;
+  rd_check(REG_IRQ_MASK, 32'h9, "first write landed");
+
+  // The ring works again after the reset
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0007_0000, 4);
+  issued.delete();
+  submit_job(71, 0, 0);
+  run_jobs(1, 0);
+  r = make_result(issued[0].index, 71, 0, 4);
+  send_result(r);
+  tick(60);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 1, "record after reset");
+endtask
+
+function automatic void expect_meas(ref byte unsigned bytes[64], input meas_t m,
+                                    input logic [63:0] epoch);
+  for (int b = 0; b < 64; b++) bytes[b] = 0;
+  put(bytes, 0, 1, 64'h02);
+  put(bytes, 1, 1, 64'(m.band));
+  put(bytes, 2, 1, 64'(m.ch));
+  put(bytes, 3, 1, 64'(m.gen));
+  put(bytes, 4, 4, 64'(m.ms_count));
+  put(bytes, 8, 8, epoch);
+  put(bytes, 16, 2, 64'(m.code_chip));
+  put(bytes, 20, 4, 64'(m.code_frac));
+  put(bytes, 24, 4, 64'(m.carr_phase));
+  put(bytes, 28, 4, 64'(m.carr_cycles));
+  put(bytes, 32, 4, 64'(m.carr_rate));
+  put(bytes, 36, 4, 64'(m.code_rate));
+endfunction
+
+function automatic void expect_corr(ref byte unsigned bytes[64], input corr_t c);
+  for (int b = 0; b < 64; b++) bytes[b] = 0;
+  put(bytes, 0, 1, 64'h03);
+  put(bytes, 1, 1, 64'(c.dump.band) | (64'(c.dump.partial) << 1) | (64'(c.locked) << 2));
+  put(bytes, 2, 1, 64'(c.dump.ch));
+  put(bytes, 3, 1, 64'(c.dump.gen));
+  put(bytes, 4, 4, 64'(c.dump.ms_count));
+  put(bytes, 8, 8, c.dump.sc);
+  put(bytes, 16, 4, 64'(c.dump.carr_phase));
+  put(bytes, 20, 2, 64'(c.cn0));
+  for (int k = 0; k < 7; k++) begin
+    put(bytes, 22 + 6 * k, 3, 64'(c.dump.tap_i[k]));
+    put(bytes, 25 + 6 * k, 3, 64'(c.dump.tap_q[k]));
+  end
+endfunction
+
+task automatic test_meas();
+  logic [31:0] value;
+  logic [63:0] pair;
+  logic [63:0] epoch;
+  meas_t       m[3];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_MEAS, 32'h0008_0000, 4);
+  wr(REG_TIMEBASE, 32'(1) << TIMEBASE_REARM_BIT);
+  rd_check(REG_TIMEBASE, 1, "time base valid after re-arm");
+
+  // PPS 300 samples ahead, 50 samples wide
+  wr(REG_PPS_WIDTH, 50);
+  wr(REG_PPS_NEXT_LO, sc[31:0] + 32'd300);
+  wr(REG_PPS_NEXT_HI, sc[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_PPS_EN_BIT);
+  wait_for(pps, 2000, "PPS edge");
+  rd(REG_STATUS, value);
+  check(value[ST_PPS], "PPS status");
+  tick(3 * 50 + 10);
+  check(!pps, "PPS width");
+
+  // First epoch 100 pairs ahead, period 200 pairs
+  pair = sc / 20 + 100;
+  epoch = pair * 20;
+  wr(REG_MEAS_PERIOD, 200);
+  wr(REG_MEAS_NEXT_LO, pair[31:0]);
+  wr(REG_MEAS_NEXT_HI, pair[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_MEAS_EN_BIT);
+  wait_for(meas_arm, 100, "epoch armed");
+  check(meas_sc == epoch, $sformatf("epoch SC %0d, expected %0d", meas_sc, epoch));
+  rd_check(REG_MEAS_NEXT_LO, 32'(pair + 200), "MEAS_NEXT advanced");
+  while (sc < epoch + 2) tick(1);
+  for (int k = 0; k < 3; k++) begin
+    m[k] = '0;
+    m[k].ch = CH_W'(k + 1);
+    m[k].gen = GEN_W'(k + 5);
+    m[k].band = k[0];
+    m[k].code_chip = CHIP_W'(100 * k + 7);
+    m[k].code_frac = 32'hA000_0000 + 32'(k);
+    m[k].carr_phase = 32'h1234_0000 + 32'(k);
+    m[k].carr_cycles = 32'd77 + 32'(k);
+    m[k].carr_rate = 32'h0BAD_F00D + 32'(k);
+    m[k].code_rate = 32'h4000_0000 + 32'(k);
+    m[k].ms_count = 32'd1000 + 32'(k);
+    @(negedge clk);
+    meas = m[k];
+    meas_valid = 1'b1;
+    @(negedge clk);
+    meas_valid = 1'b0;
+  end
+  @(negedge clk);
+  meas_done = 1'b1;
+  @(negedge clk);
+  meas_done = 1'b0;
+  tick(200);
+  check(!meas_arm || meas_sc == epoch + 4000, "arm dropped or moved to the next epoch");
+  rd_check(ring_reg(RING_MEAS, RING_WP), 3, "three measurement records");
+  for (int k = 0; k < 3; k++) begin
+    expect_meas(bytes, m[k], epoch);
+    check_record(32'h0008_0000 + 32'(64 * k), bytes, $sformatf("measurement record %0d", k));
+  end
+  rd(REG_STATUS, value);
+  check(value[ST_MEAS_REC], "measurement status");
+
+  // Hold the next epoch open past the one after it, which is skipped
+  wait_for(meas_arm, 100, "second epoch armed");
+  while (sc < epoch + 4000 + 4000 + 100) tick(50);
+  rd(REG_MEAS_SKIPPED, value);
+  check(value == 1, $sformatf("one epoch skipped, read %0d", value));
+  rd(REG_STATUS, value);
+  check(value[ST_MEAS_SKIP], "skip status");
+  @(negedge clk);
+  meas_done = 1'b1;
+  @(negedge clk);
+  meas_done = 1'b0;
+  tick(50);
+  rd_check(ring_reg(RING_MEAS, RING_WP), 3, "an empty epoch writes nothing");
+endtask
+
+task automatic test_corr();
+  logic [31:0] value;
+  corr_t c[4];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_CORR, 32'h0009_0000, 1);
+  wr(ch_reg(1, CH_TAP6), 32'h0001_0100);
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+  for (int k = 0; k < 4; k++) begin
+    c[k] = '0;
+    c[k].dump.ch = (k == 1) ? 7'd2 : 7'd1;
+    c[k].dump.gen = 4'd1;
+    c[k].dump.band = 1'b0;
+    c[k].dump.partial = (k == 0);
+    c[k].dump.sc = 64'h0000_0001_0000_0000 + 64'(k * 40920);
+    c[k].dump.ms_count = 32'(k);
+    c[k].dump.carr_phase = 32'h8000_0000 + 32'(k);
+    for (int t = 0; t < 7; t++) begin
+      c[k].dump.tap_i[t] = 24'(-1000 * t - k);
+      c[k].dump.tap_q[t] = 24'(1000 * t + 3 * k);
+    end
+    c[k].locked = 1'b1;
+    c[k].cn0 = 16'd4500 + 16'(k);
+  end
+
+  // Channel 2 has no correlation records, and the ring of two slots holds one
+  for (int k = 0; k < 4; k++) begin
+    @(negedge clk);
+    corr = c[k];
+    corr_valid = 1'b1;
+    @(negedge clk);
+    corr_valid = 1'b0;
+    tick(30);
+  end
+  tick(50);
+  rd_check(ring_reg(RING_CORR, RING_WP), 1, "one correlation record");
+  rd_check(ring_reg(RING_CORR, RING_DROPS), 2, "full ring drops two");
+  expect_corr(bytes, c[0]);
+  check_record(32'h0009_0000, bytes, "correlation record");
+  rd(REG_STATUS, value);
+  check(value[ST_RING_DROP], "drop status");
+endtask
