@@ -50,6 +50,7 @@ test-%:
 clean:
 	rm -rf $(BUILD_DIR)
 
+include formal/formal.mk
 include tools/tools.mk
 
 mutants:

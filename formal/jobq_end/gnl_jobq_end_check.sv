@@ -1,0 +1,221 @@
+// Proof harness for gnl_time_jobq with the detection engine as free inputs
+module gnl_jobq_end_check
+  import gnl_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_ms_tick,
+    input logic             i_submit_valid,
+    input job_t             i_submit_job,
+    input logic             i_fa_ready,
+    input logic             i_job_ready,
+    input logic             i_res_valid,
+    input acq_result_t      i_res,
+    input logic             i_confirm_valid,
+    input confirm_t         i_confirm,
+    input logic             i_rec_ready,
+    input logic [JOB_W-1:0] i_tag_entry
+);
+
+  localparam int unsigned JOB_DEPTH = 2;
+  // Environment limits, in cycles and milliseconds
+  localparam int unsigned DET_LAT = 3;
+  localparam int unsigned READY_GAP = 2;
+  localparam int unsigned TICK_GAP = 3;
+  localparam int unsigned MAX_MS = 2;
+  localparam int unsigned MAX_ATTEMPTS = 2;
+  localparam int unsigned BOUND = 100;
+
+  logic                 full;
+  logic [JOB_DEPTH-1:0] held;
+  logic [JOB_W-1:0]     last;
+  logic                 reserve_valid;
+  logic [CH_W-1:0]      reserve_ch;
+  logic [JOB_W-1:0]     reserve_job;
+  logic                 release_valid;
+  logic [CH_W-1:0]      release_ch;
+  logic                 fa_valid;
+  logic [CH_W-1:0]      fa_ch;
+  code_cfg_t            job_code;
+  logic                 job_valid;
+  job_issue_t           job;
+  logic                 res_ready;
+  logic                 rec_valid;
+  acq_result_t          rec;
+  logic                 rec_ho_en;
+  logic [CH_W-1:0]      rec_ho_ch;
+
+  gnl_time_jobq #(
+      .JOB_DEPTH(JOB_DEPTH)
+  ) u_jobq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ms_tick      (i_ms_tick),
+      .i_submit_valid (i_submit_valid),
+      .i_submit_job   (i_submit_job),
+      .o_full         (full),
+      .o_held         (held),
+      .o_last         (last),
+      .o_reserve_valid(reserve_valid),
+      .o_reserve_ch   (reserve_ch),
+      .o_reserve_job  (reserve_job),
+      .o_release_valid(release_valid),
+      .o_release_ch   (release_ch),
+      .o_fa_valid     (fa_valid),
+      .o_fa_ch        (fa_ch),
+      .i_fa_ready     (i_fa_ready),
+      .i_job_index    ('0),
+      .o_job_code     (job_code),
+      .o_job_valid    (job_valid),
+      .o_job          (job),
+      .i_job_ready    (i_job_ready),
+      .i_res_valid    (i_res_valid),
+      .i_res          (i_res),
+      .o_res_ready    (res_ready),
+      .i_confirm_valid(i_confirm_valid),
+      .i_confirm      (i_confirm),
+      .o_rec_valid    (rec_valid),
+      .o_rec          (rec),
+      .o_rec_ho_en    (rec_ho_en),
+      .o_rec_ho_ch    (rec_ho_ch),
+      .i_rec_ready    (i_rec_ready)
+  );
+
+  // One reset at the start, none after
+  logic started = 1'b0;
+
+  always_ff @(posedge i_clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!i_rst_n);
+    else assume (i_rst_n);
+  end
+
+  // Host: submits only when an entry is free, with small limits
+  always_comb begin
+    if (i_submit_valid) begin
+      assume (!full);
+      assume (i_submit_job.attempts <= 4'(MAX_ATTEMPTS));
+      assume (i_submit_job.confirm_ms <= 16'(MAX_MS));
+      assume (i_submit_job.penalty_ms <= 16'(MAX_MS));
+    end
+  end
+
+  // Detection engine: answers only jobs it holds, exactly once each, holds an
+  // offered result until it is taken, and answers within DET_LAT cycles.
+  logic [JOB_DEPTH-1:0]      running;
+  logic [JOB_DEPTH-1:0][2:0] run_age;
+  logic                      res_wait;
+  acq_result_t               res_last;
+  logic                      res_take;
+
+  assign res_take = i_res_valid && res_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running  <= '0;
+      run_age  <= '0;
+      res_wait <= 1'b0;
+    end else begin
+      for (int e = 0; e < JOB_DEPTH; e++) begin
+        if (running[e] && run_age[e] != 3'd7) run_age[e] <= run_age[e] + 3'd1;
+      end
+      if (job_valid && i_job_ready) begin
+        running[job.index[0]] <= 1'b1;
+        run_age[job.index[0]] <= '0;
+      end
+      if (res_take) running[i_res.job[0]] <= 1'b0;
+      res_wait <= i_res_valid && !res_ready;
+      res_last <= i_res;
+    end
+  end
+
+  always_comb begin
+    if (started && i_rst_n) begin
+      if (i_res_valid) assume (i_res.job < JOB_W'(JOB_DEPTH) && running[i_res.job[0]]);
+      if (res_wait) assume (i_res_valid && i_res == res_last);
+      for (int e = 0; e < JOB_DEPTH; e++) begin
+        if (running[e] && run_age[e] >= 3'(DET_LAT) && !res_wait)
+          assume (i_res_valid && i_res.job == JOB_W'(e));
+      end
+      if (i_confirm_valid) assume (i_confirm.job < JOB_W'(JOB_DEPTH));
+    end
+  end
+
+  // Ready signals and the millisecond tick come round within a few cycles
+  logic [1:0] rec_gap;
+  logic [1:0] fa_gap;
+  logic [1:0] job_gap;
+  logic [1:0] tick_gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_gap  <= '0;
+      fa_gap   <= '0;
+      job_gap  <= '0;
+      tick_gap <= '0;
+    end else begin
+      rec_gap  <= i_rec_ready ? 2'd0 : rec_gap + 2'd1;
+      fa_gap   <= i_fa_ready ? 2'd0 : fa_gap + 2'd1;
+      job_gap  <= i_job_ready ? 2'd0 : job_gap + 2'd1;
+      tick_gap <= i_ms_tick ? 2'd0 : tick_gap + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (rec_gap >= 2'(READY_GAP)) assume (i_rec_ready);
+    if (fa_gap >= 2'(READY_GAP)) assume (i_fa_ready);
+    if (job_gap >= 2'(READY_GAP)) assume (i_job_ready);
+    if (tick_gap >= 2'(TICK_GAP)) assume (i_ms_tick);
+  end
+
+  // Tagged entry, chosen once
+  logic [JOB_W-1:0] tag;
+
+  always_ff @(posedge i_clk) if (!started) tag <= i_tag_entry;
+
+  always_comb if (started) assume (tag < JOB_W'(JOB_DEPTH));
+
+  logic       tag_held;
+  logic       tag_held_q;
+  logic [1:0] records;
+  logic [7:0] age;
+  logic       rec_fire;
+  logic       rec_tag;
+
+  assign tag_held = held[tag[0]];
+  assign rec_fire = rec_valid && i_rec_ready;
+  assign rec_tag  = rec_fire && rec.job == tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_held_q <= 1'b0;
+      records    <= '0;
+      age        <= '0;
+    end else begin
+      tag_held_q <= tag_held;
+      if (tag_held && !tag_held_q) begin
+        records <= 2'(rec_tag);
+        age     <= '0;
+      end else begin
+        if (rec_tag && records != 2'd3) records <= records + 2'd1;
+        if (tag_held && age != 8'hff) age <= age + 8'd1;
+      end
+    end
+  end
+
+  // Properties
+  always @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      if (rec_fire) a_record_held : assert (rec.job < JOB_W'(JOB_DEPTH) && held[rec.job[0]]);
+      if (tag_held_q && !tag_held) a_freed_by_record : assert (records == 2'd1);
+      a_one_record : assert (records <= 2'd1);
+      c_record : cover (rec_tag);
+      c_retry : cover (job_valid && i_job_ready && job.attempt == 4'd2);
+`ifdef BOUNDED_PROGRESS
+      a_bounded : assert (!(tag_held && age >= 8'(BOUND)));
+`endif
+    end
+  end
+
+endmodule

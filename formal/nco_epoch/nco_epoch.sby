@@ -1,0 +1,22 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_1r1w.sv gnl_trk_dp.sv gnl_nco_epoch_check.sv --top gnl_nco_epoch_check
+prep -top gnl_nco_epoch_check
+# The channel state read is left free, so every service starts from any state
+cutpoint gnl_nco_epoch_check/w:u_dp.st_rd_bits
+# The tap sums never reach a checked value, so they are cut to drop their logic
+cutpoint gnl_nco_epoch_check/w:u_dp.acc_i gnl_nco_epoch_check/w:u_dp.acc_q
+cutpoint gnl_nco_epoch_check/w:u_dp.dump_i gnl_nco_epoch_check/w:u_dp.dump_q
+opt_clean
+
+[files]
+../../rtl/pkg/gnl_pkg.sv
+../../rtl/trk/gnl_trk_pkg.sv
+../../rtl/lib/gnl_ram_1r1w.sv
+../../rtl/trk/gnl_trk_dp.sv
+gnl_nco_epoch_check.sv
