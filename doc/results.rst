@@ -1,0 +1,232 @@
+Measured results
+================
+
+The requirements set four targets. Three of them (detection with the crossing
+rate, interference and acquisition throughput) are measured on the full-size
+RTL in two unit-level harnesses under ``dv/stats``, because the whole top is
+far too slow for hundreds of searches. The tracking target is measured
+elsewhere and is not covered on this page.
+
+How the trials run
+------------------
+
+The acquisition harness (``tb_stats_acq``) connects gnl_code, gnl_acq,
+gnl_dfft and gnl_det as gnl_top does, with 128 lanes and 1,023-chip codes. It
+stands in for gnl_dec's capture side. When gnl_det asks for a capture, the
+harness writes a snapshot file into gnl_acq through its own snapshot write
+port, one 256-bit word per cycle, and answers with a capture SC that is a
+multiple of 40,920. Every trial starts from reset, runs a capture job and then
+one full-range search job (2,046 bins, centre frequency 0, one attempt), and
+logs the result record. The search cycles in the record therefore exclude the
+harness's snapshot write.
+
+The C/A code is configured through the job's ``code_cfg_t`` using the LFSR
+convention of the code specification. Our own Python generator builds every
+PRN from the G2 tap pairs and checks it against the delayed-G2 initial state
+before any trial runs.
+
+Snapshots for the detection and crossing trials come from
+``gen_acq_trials.py``. A trial draws a PRN from 1 to 32, a code phase over a
+whole data bit, a Doppler uniform in plus or minus 10 kHz, a carrier phase and
+50 bit/s data bits, all from a seed and the trial number. Each 2.046 Msps
+sample averages the code and carrier over its own interval, as gnl_dec's
+20-sample integrate and dump does. White complex noise is added at the C/N0 of
+the test, and each component is requantized to 3 bits with a floating step at
+the level loop's target (7.87% of the values in the outer levels).
+
+The interference snapshots go through the sample path instead. The front-end
+harness (``tb_stats_fe``) runs gnl_fe, gnl_imit and gnl_dec on L1 (built with
+EN_L5 = 0, since only L1 reaches the snapshot) with the sample clock a little
+slower than a third of the core clock. It plays a 4-bit ADC file from
+``gen_fe_trials.py``, in which every code is the floor of the input in ADC
+steps clipped to -8 to 7, and each input sample averages the signal over its
+own 24 ns. The harness asks for a capture at SC 60,000 (so the
+capture starts at SC 81,840, after 2 ms of settling) and writes the snapshot
+words that gnl_dec sends to its snapshot port. A time mark on ADC sample 2,000
+gives the SC of a known input sample, from which the true code bin of the
+capture is computed. The acquisition harness then searches that file.
+
+A trial counts as a detection when the record says ACQ_VERIFIED and the
+verified peak lies within one code bin and one Doppler bin of the truth. The
+truth is the code bin nearest to the signal's code delay 5 ms into the
+snapshot, and its Doppler divided by 484.375 Hz, rounded. Peaks are verified
+largest first, so the verified one is the entry of the peak list whose rank
+by value equals ``peaks_verified``.
+
+Every search uses NC = 10, A = 3 tests of V = 3 ms with B = 2, two peaks per
+dwell and alpha = 2.5 (10,240 in Q4.12). For a 3 ms test this gives a false
+pass of one noise test in about 50 and of a 2-of-3 verification in about 800.
+
+Results
+-------
+
+All figures below were measured on the RTL as it stood when the tests ran, with
+the commands in the last section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Make target (test)
+     - Measured
+     - Result
+   * - Detection
+     - At least 90% of 100 seeded trials at 40 dB-Hz, 1 ms coherent, 10 ms
+       non-coherent, plus or minus 10 kHz
+     - make test-stats_acq_detect
+     - 100 of 100 (100%)
+     - pass
+   * - Crossing rate
+     - Within 25% of exp(-R/2 sigma^2) over 100,000 noise-only cells
+     - make test-stats_acq_crossing
+     - not measured, an assertion in gnl_det stops the run at NC = 1
+     - miss
+   * - Tone
+     - The detection figure at 42 dB-Hz with a tone 30 dB above the noise
+     - make test-stats_acq_tone
+     - 28 of 30 (93.3%), and 93 of 100 in a separate 100-trial run
+     - pass
+   * - Pulses
+     - The detection figure at 42 dB-Hz with 10%-duty pulses
+     - make test-stats_acq_pulse
+     - 30 of 30 (100%), and 99 of 100 in a separate 100-trial run
+     - pass
+   * - Throughput
+     - At most 390,000 core cycles per PRN for a full-range 10 ms search
+     - make test-stats_acq_cycles
+     - 353,910 with one peak verified, 375,760 for an absent PRN with two
+       peaks verified
+     - pass
+
+Every one of the 100 detection trials took 353,910 cycles, because each
+verified its first peak. The absent PRN is the worst case of the default
+configuration, since it runs all six tests of both peaks.
+
+Crossing rate
+~~~~~~~~~~~~~
+
+The crossing test searches two noise-only snapshots at NC = 1 with
+alpha = 4.5, which gives 261,888 cells. A noise-only cell is the squared
+magnitude of a complex Gaussian, so with the threshold R and the cell's mean
+2 sigma^2 it crosses with probability exp(-R / 2 sigma^2). The pass's floor is
+the measured mean cell, so the expected rate is exp(-threshold / floor) from
+the record's own threshold and floor (exp(-4.5) = 0.0111). The test counts the
+record's crossings over 2,046 x 64 cells per search.
+
+With assertions on, the run stops in the first search (about 8,600 cycles
+after reset) on
+``a_pd_no_overflow`` in ``gnl_det_eval``, so the test fails and the target is
+open. A separate run built with SYNTHESIS defined, which leaves out the
+assertion blocks, gave 2,898 crossings in 261,888
+cells, a rate of 0.01107 against 0.01111 (ratio 0.996). That run is not a
+measurement of the target, because the assertion shows that the evaluation
+pipeline overflows at NC = 1.
+
+Interference
+~~~~~~~~~~~~
+
+Both interference tests run at 42 dB-Hz with the same search settings as the
+detection test, 30 seeded trials each. The AGC is left in manual mode and the
+ADC file already carries the level that a settled AGC would give, so the tests
+do not depend on an RF gain model.
+
+In the tone case the noise is 0.42 ADC steps RMS per component and the tone
+has an amplitude of 6 steps, so its power is 1,000 times the noise power in the
+4.092 MHz L1 band. Its frequency is drawn between 0.2 and 1.5 MHz on either
+side of the carrier. Notch 0 is enabled and tracking from 0 Hz (mu = 4,
+r = 6), notch 1 is off and the blanker is off. Every notch converged on its
+tone and read a depth of about 18.2 dB, which is the whole-band figure the
+imit specification predicts.
+
+In the pulse case the noise is 2 ADC steps RMS per component, and pulses of
+41 samples in every 410 (10% duty) at +1.5 MHz and 20 ADC steps start at a
+random offset. The blanker runs with a threshold of 100 and a hold-off of 4,
+and both notches are off. About 13% of the input samples were blanked, of
+which 11% are the pulses with their hold-off and the rest are noise peaks
+above the threshold.
+
+With pulses the 100-trial run (again the same seed) missed one trial, which
+ended as ACQ_NOT_FOUND.
+
+The tone misses are worth a look. The 100-trial run (the same seed, so its
+first 30 trials are those of the test) missed 7 trials. Three ended as
+ACQ_NOT_FOUND. The other four verified a wrong peak, three of them at the
+edge of the Doppler window (bins -32, -32 and 31). With noise alone a wrong
+peak passes two of three tests about once in 800, so four in 100 trials is far
+too many. The float correlator of the next section, run on the same snapshots,
+verifies the same wrong peak in trials 20 and 56, so the cause lies in the
+samples that reach the acquisition engine and not in gnl_acq, gnl_dfft or
+gnl_det. The tone left behind by the notch is correlated with the C/A code and
+gives cells that repeat from one millisecond to the next, which verification
+cannot tell from a signal. In trials 10 and 78 only the RTL verified a wrong
+peak, and we have not traced these two further.
+
+A rough estimate of the signal energy in the true cells of the first eight
+trials of each test gives about the same value for the 40 dB-Hz detection
+trials and for both 42 dB-Hz interference cases, so the sample path costs
+about 2 dB under either interferer. That is the whole of the 2 dB allowance
+between the two targets.
+
+Comparison with the model
+-------------------------
+
+``model_detect.py`` runs a double-precision correlator with the same geometry
+(31 partials of 66 samples, a 64-point FFT of the zero-padded partials,
+magnitude squared, 10 ms sums, max selection over a peak list merged within
+one code bin, and 2-of-3 verification against alpha times the mean cell of a
+128-lane test pass) on the same 3-bit snapshots. It also predicts each trial's
+detection probability from SciPy's noncentral chi-square, following the
+parallel search in section 3.1 of "Performance of low-complexity code
+acquisition for direct-sequence spread spectrum systems" (Yu and Collings).
+The signal's noncentrality comes from the noise-free signal through the
+correlator, scaled by the 3-bit efficiency (0.17 dB), and every one of the
+130,944 cells is taken as independent. The maximum selection counts the case
+where the signal is second to one noise cell, because the second peak is
+verified too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 40 dB-Hz, 100 trials
+     - Detection
+   * - RTL (stats_acq_detect)
+     - 100%
+   * - Float correlator on the same snapshots
+     - 100%
+   * - Noncentral chi-square prediction
+     - 99.9%
+
+The prediction leaves the RTL at +0.3 sigma. The model's sweep over the same
+100 trial geometries gives 87.3% at 37 dB-Hz, 96.8% at 38 dB-Hz and 99.4% at
+39 dB-Hz, so the requirement holds with about 2.8 dB to spare. The model
+leaves out the rotation table and the fixed-point FFT, which cost a few
+hundredths of a dB.
+
+Running the tests
+-----------------
+
+Each test is a line in ``dv/stats/tests.txt``. The simulation that
+``run_tests.py`` starts runs the first trial, and the check script
+(``run_trials.py``) runs the rest in three processes at a time and prints the
+figure. The process count can be changed with ``STATS_JOBS``. The tone and
+pulse checks build the acquisition harness once into ``build/stats_cache``
+and reuse it while its sources are unchanged.
+
+.. code-block:: text
+
+   python3 dv/bin/run_tests.py --jobs 2 stats_acq_detect stats_acq_crossing \
+       stats_acq_cycles stats_acq_tone stats_acq_pulse
+
+``--jobs 2`` runs one test at a time, which keeps the machine at three
+simulations. ``make test-stats_acq_detect`` runs a single test. On three free
+cores the set takes about ten minutes, of which the interference trials take
+more than half. A front-end trial simulates about 2.7 million core cycles and
+takes about 12 s of CPU, against 2.5 s for a search, so the tone and pulse
+tests run 30 trials each rather than 100. The full count is run by changing
+``--trials 30`` to ``--trials 100`` on their ``gen`` lines, which is how the
+100-trial figures above were measured (about 21 minutes of CPU each).
+
+On the shared machine, with a load of about 20 on eight cores, the five tests
+took 22 minutes from start to end. The simulations of the set use about 1,300
+CPU seconds and the builds and Python about 350 more.
