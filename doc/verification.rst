@@ -1,0 +1,289 @@
+Verification
+============
+
+We verify Gunnel-GNSS against one transaction model written from the
+specification (``doc/interface.rst`` and ``doc/spec``) without reference to
+the RTL. Directed top-level tests drive the block through its own ports,
+observe the nets between units that the architecture fixes, and compare what
+they see with the model. The statistical targets are checked twice: first in
+Python, where a floating-point correlator is held to detection theory, then on
+the RTL in unit-level harnesses, because the whole top is too slow for the
+number of trials.
+
+Testbench
+---------
+
+The top-level testbench ``gnl_tb_top`` instantiates ``gnl_top`` with its
+parameters passed through. Tests run at 8 lanes, 2 L1 channels and 1 L5
+channel unless a manifest line overrides them with ``-G``. The L1-only build
+is run with ``-GEN_L5=0 -GEN_MPMON=0``.
+
+==================  ===============================================================================
+Component           What it does
+==================  ===============================================================================
+Clocks              Core clock at 2,036 ps. The sample clock runs at ``SAMPLE_DIV`` core periods
+                    (12 by default, 3 at the fastest) plus 7 ps, so its phase drifts through every
+                    value against the core clock. ``+SAMPLE_PHASE_PS`` sets the starting offset.
+``gnl_tb_adc``      Reads a sample file, one line per sample clock (``l1_i l1_q l5_i l5_q mark``).
+                    In raw mode the numbers are ADC codes. In rf mode they are in 1/256 of an ADC
+                    step and an RF gain model applies the AGC word (0.25 dB per step around 128)
+                    before an ideal 4-bit quantizer. Any ADC bit can be forced to stick. Every
+                    driven sample is logged to ``adc_log.txt``.
+``gnl_axil_host``   AXI4-Lite read and write tasks with optional random ``bready``/``rready``,
+                    checked accesses, and a read and a write started in the same cycle.
+``gnl_tb_axi_mem``  AXI4 slave memory for the record master, with a ready percentage on AW and W,
+                    a random B delay, injected error responses by burst number, and checks of
+                    burst shape, ``wlast``, 4 KB crossing and at most four bursts outstanding.
+Record monitor      Sorts completed bursts into rings by address and logs them to ``records.txt``.
+Scoreboard          Compares records with the model's expected records, in order per ring, under a
+                    mask. Fields that timing decides are masked and checked by their own rule.
+Watchdog            Fails the test after ``+MAX_CYCLES`` core cycles.
+SC checker          Every pop must carry the SC after the previous one, except across a core reset.
+Reset tasks         Core or sample reset alone, returning in the cycle the reset is released, so
+                    the next access lands in the first cycle after it.
+Traces              The nets between units that the checkers read: front-end samples with SC,
+                    gnl_imit outputs of both bands counted from reset (which is their SC), pairs,
+                    snapshot writes, capture events, code buffer writes, passes, corner-turn beats,
+                    job issues and ``acq_result_t`` hand-overs. ``TRACE 2`` writes only the
+                    acquisition nets, which keeps the 20 ms captures fast.
+==================  ===============================================================================
+
+Interface assertions check that AXI4-Lite responses and master requests hold
+until accepted, that record bursts are eight 64-bit beats on a 64-byte
+boundary, and that neither side is active once its reset has been low for
+four cycles. The allowance covers the reset synchronizer inside the block.
+
+Most tests are host scripts. A generator writes ``host.txt`` from the model,
+and the testbench executes it line by line (write, read under a mask, a
+same-cycle read and write, waits, resets of one domain, ADC stuck bits,
+memory backpressure and errors, ring layout, record counts, waits for a number
+of records, and SC plus an offset written to a pair of registers). So every
+expected value in a script comes from the model, and the testbench itself
+holds no knowledge of the register map.
+
+Model
+-----
+
+``dv/model/gnl_regs.py`` reads the register tables of ``doc/interface.rst``
+and places the per-band, per-ring and per-channel blocks, so the register
+tests follow the document as it changes. ``dv/model/gnl_model.py`` holds the
+rules the architecture fixes: the 3-bit code and its levels, the snapshot byte
+with even parity, the SC step and phase of each decimated stream, and capture
+alignment to 40,920 samples.
+
+``dv/model/gnl_path.py`` is the bit-exact sample path, written from the
+front-end, mitigation and decimation specifications. It runs DC removal, the
+blanker and its hold-off counter, both notches with their pole recursion,
+LMS centre word, CORDIC refresh every six samples and depth estimates, the
+integrate-and-dump filters, the requantizers with their level loops, and the
+snapshot bytes. ``dv/model/gnl_acq_model.py`` holds the code generator
+(Fibonacci LFSR pair with early reset and wrap) and the correlator: rotation
+by the 32-entry table, lanes, bins and partials. The C/A table for a PRN is
+written from its G2 delay, which the model finds by matching the tap-pair
+generator of ``gnl_signal.py``, so the two code generators check each other.
+
+Where timing decides a value we read it from the trace and check its rule.
+Two values are taken this way: the SC at which the sample file reaches the
+core, and the capture SC. The testbench's ADC model drives code 0 until the
+host script opens the sample file, and with the requantizer steps frozen a
+zero input leaves every filter and loop of the path at its reset state. So the configuration lands before any
+sample that matters, and the model starts at SC 0 with zeros up to the first
+file sample, which the generator makes non-zero so that it can be found.
+
+``gnl_acq_model.py`` also carries the Doppler FFT (the radix-2^2 paths with their table
+rotations, checked against numpy.fft within 5 LSB), the powers and saturating
+NC sums, and a search model of gnl_det: the floor through the reciprocal
+table, R from alpha in Q4.12, crossings, the candidate per lane, the four-slot
+peak list with its neighbour rule, verification strongest first on the
+milliseconds after the search with the drift correction, and the result
+fields. It predicts every pass that gnl_det issues and every field of the
+search's result except ``cycles``. Verification that needs captures of its own
+(NC plus A x V above 20 ms), re-dwells and hand-off are not modelled yet.
+
+The acquisition checker takes the snapshot from the traced RAM writes rather
+than from the sample path model, because top_snapshot already compares those
+words with the model and the acquisition tests trace only the acquisition
+nets. It also compares the best listed peak with a double-precision FFT of
+the model's partials, which shows that each corner case put the signal where
+it was meant to be.
+
+Statistics
+----------
+
+``dv/model/gnl_stats.py`` is a double-precision correlator with the
+architecture's geometry: 2,046 samples per ms, 31 partials of 66 samples, a
+64-point FFT of the zero-padded partials (484.375 Hz bins), magnitude squared
+and non-coherent sums. The theory follows the parallel search of "Low
+complexity code acquisition" (Yu and Collings, section 3). A noise-only cell
+in units of 2 sigma^2 is Gamma(NC, 1), which at NC = 1 crosses R with
+probability exp(-R/2 sigma^2). A signal cell is a scaled noncentral
+chi-square with 2 NC degrees of freedom. Maximum selection, A-of-B
+verification and the mean acquisition time (1 + A + J PF) T / PD are taken
+from equations 9, 19, 22 and 23.
+
+``dv/model/test_stats.py`` makes these checks with seed 2026:
+
+==============================================================  =====================================
+Check                                                           Limit
+==============================================================  =====================================
+Noise-only crossing rate, NC = 1, R = 4.5 x floor, float        within 25% of exp(-4.5), >= 100,000 cells
+Same with 3-bit samples                                         within 25%
+Noise-only crossing rate, NC = 10, R = 1.8 x floor              within 25% of the Erlang tail
+Signal cell at 40 dB-Hz, NC = 1 and 10                          KS test against ncx2, p > 0.001
+Closed-form mean acquisition time                               within 5% of a Monte Carlo of the chain
+Detection at 40 dB-Hz, 10 ms NC, 2 of 3 tests of 3 ms, 3-bit    within 3 sigma of theory, and >= 90%
+==============================================================  =====================================
+
+The floor is the mean of each block of 128 code bins, as the detector measures
+it per pass. Signals carry a random sub-bin code offset, because a code phase
+placed exactly on a sample boundary turns a tiny code Doppler into a large and
+unrealistic loss.
+
+Tests
+-----
+
+Top-level tests are listed in ``dv/top/tests.txt`` and run with
+``python3 dv/bin/run_tests.py <name>``. The sample path and acquisition tests
+run the sample clock at a third of the core clock with the AGC and all three
+requantizer steps frozen (60, 85 and 27 for the L1 tracking, L1 acquisition
+and L5 streams).
+
+=======================  =====================================================================================
+Test                     What it shows
+=======================  =====================================================================================
+top_smoke                The sample path pops one sample per sample clock with SC rising by one, and the
+                         host port answers.
+top_regs                 Reset value of every register not fed by sample traffic, BUILD0 and BUILD1, RW
+                         field masks, RO writes refused and unchanged, W1C, WO reads as zero, staged
+                         64-bit pairs, ring pointers masked to the ring size, SLVERR on every hole, on
+                         partial strobes and on unaligned addresses with nothing changed and no refusal
+                         cause, a read and a write of JOB_TAG in the same cycle, and a refused ring size
+                         setting RING_CFG and REFUSED.
+top_regs_l1only          The same on the L1-only build.
+top_reset_alone          Sample reset alone in mid-traffic sets SAMPLE_RESTART and its interrupt, clears
+                         TIMEBASE.VALID and keeps core registers. Core reset alone clears them, and a read
+                         and a write presented in the first cycle after it complete (findings L1, L5).
+top_reset_record         A core reset with a record burst cut after three W beats and B responses delayed.
+                         The next job's record must arrive whole and the write pointer must move by one
+                         (finding L5).
+top_sample_path          About 21,800 samples of noise with a DC offset and a strong C/A signal on L1 and
+                         noise on L5. Every front-end output, every gnl_imit output (with its blank flag)
+                         and every L1 and L5 pair is compared with the model bit for bit, together with
+                         the pair SCs and the time marks (two adjacent mark samples flag once).
+top_sample_path_l1only   The same on the L1-only build, where L5 outputs and pairs must stay absent.
+top_mitigation           Blanker (T = 100, hold-off 4) and both notches tracking from 0 Hz (mu 4, r 6) on a
+                         1.1 MHz tone of 5 ADC steps over 0.42 steps of noise, plus 10%-duty pulses of 41
+                         samples every 410 at +1.5 MHz and 20 steps. Compared bit for bit as above.
+top_snapshot             A capture job on 862,000 samples. The capture SC must be 40,920, the first aligned
+                         SC after the request, and all 1,279 snapshot words are compared with the model.
+top_acq_search           A capture job, then a search of C/A PRN 3 at 50 dB-Hz and 1,250 Hz over all 2,046
+                         bins with NC = 1 (256 passes at 8 lanes), alpha 4.5, two of three 1 ms tests.
+                         Every code buffer write, every pass and every corner-turn beat is compared with the
+                         model, and so are the search result's peaks, floor, threshold, crossings, test
+                         counts and status. Both results must reach the ring and each record must equal its
+                         ``acq_result_t`` in the layout of the interface page.
+top_acq_straddle         The same with the signal at code bins 2,045 and 0, across the millisecond boundary.
+top_acq_midbin           The same with the Doppler midway between bins 3 and 4.
+top_acq_edge             The same with the Doppler 40 Hz inside the lowest bin (-32).
+top_acq_bitflip          The same at 56 dB-Hz with a data-bit flip 0.3 ms into the first captured
+                         millisecond. The flip costs about 8 dB and spreads the peak over Doppler bins, and
+                         at 50 dB-Hz the signal fell below the largest noise cell of the 1 ms search, in the
+                         model and the design alike.
+top_acq_queue            A capture, a one-pass search, a capture queued behind it and five more captures
+                         fill the queue. The next submission must be refused with QUEUE_FULL alone, and the
+                         second capture must start only after the search's result.
+top_acq_restart          A sample reset 10 ms into a capture must end it with ABORT_RESTART. The search
+                         queued behind it finds no valid snapshot, so it must take a capture of its own.
+top_host_refusals        Every refusal cause of the REFUSE table, each alone where the rules allow (a search
+                         with NC, VERIFY and CODE_LEN faults at once reports all three). A job reserving a
+                         channel, RESERVED and BAD_CMD together, shadow writes to a reserved channel, and
+                         a second job naming it.
+top_host_commits         A start far ahead that stays pending, PENDING refusals, CANCEL, a start 2 ms ahead
+                         enabling the channel, configuration and NCO commits at the next epoch, DISABLE,
+                         the generation and kind in CH_STATE after each, and the two orders of a read and a
+                         write of one register in the same cycle.
+top_host_rings           Memory backpressure (40% AW, 50% W ready, B delays up to 30 cycles), an SLVERR on
+                         the second burst stopping the ring, a dropped record whose job still ends, re-arm
+                         rewriting the failed slot, and a full ring holding the engine until RING_RP moves
+                         (finding L3).
+top_adc_flags            A stuck bit on each band is flagged in FE_STATUS and clears when released, and a
+                         full-scale input sets ``saturated``.
+top_fifo_overflow        The core clock is stopped for 64 sample clocks, which is the only way to hold the
+                         core side because the sample path has no backpressure. SAMPLES_LOST must be set
+                         and clear on a write of one.
+top_model_stats          The statistics checks above.
+=======================  =====================================================================================
+
+The acquisition tests place the signal through the code phase at file sample
+0. The file reaches the core about 100 samples after SC 0, so the code phase
+seen by a capture at SC 40,920 is about 2.5 chips less. The checker recomputes
+where the signal landed and fails a corner case that missed its corner.
+
+Review findings
+~~~~~~~~~~~~~~~
+
+=======  ================================================================================
+Finding  Covered by
+=======  ================================================================================
+L1       top_reset_alone (sample reset alone, SC checker, SAMPLE_RESTART)
+L5       top_reset_alone, top_reset_record
+B4       top_model_stats (NC = 1 with alpha 4.5, and the Erlang tail at NC = 10)
+B5, B7   top_sample_path at SAMPLE_DIV = 3
+O1       top_host_commits (a start far ahead, PENDING, CANCEL), top_host_refusals (MARGIN)
+L2       top_host_refusals (hand-off channel absent, L5, reserved, RESERVED on a command)
+L3       top_host_rings
+=======  ================================================================================
+
+The other findings need tracking at the top level and are not covered by a
+top-level test yet.
+
+Cover points
+~~~~~~~~~~~~
+
+The tests are meant to reach these points, read from the coverage database:
+every refusal cause bit set at least once, each ring stopped by an error
+response and re-armed, a record burst cut by a core reset, B responses delayed
+with four bursts outstanding, a sample reset during a capture, a time mark on
+the first and the last sample of a pair, and an AXI4-Lite read and write
+meeting on one register.
+
+What runs where
+---------------
+
+=========================  ==================================================================
+Where                      What
+=========================  ==================================================================
+Python, in CI              test_stats.py through top_model_stats
+Top level, in CI           the tests above, at 8 lanes and 3 channels
+Unit harnesses             detection trials, crossing rate on RTL cells, interference trials and
+                           tracking runs (see the measured results page)
+=========================  ==================================================================
+
+The acquisition tests take about 2.6 million core cycles each, because a
+20 ms capture at the fastest sample clock costs 2.5 million, so each runs for
+three to four minutes on a loaded machine rather than one.
+
+Open cases
+----------
+
+These tests fail and stay in the suite until the design or the specification
+changes.
+
+=================  ==========================================================================
+Test               Case
+=================  ==========================================================================
+top_regs,          The channel tap reset values of the register table and of the text
+top_regs_l1only    disagree, and so does the treatment of bits outside fields. Both are
+                   questions for the host interface.
+top_host_commits   Channel 1 is started with a start SC 2^40 ahead, so the commit stays
+                   pending, and then CANCEL is written. The interface page says the DISABLE
+                   sent for a CANCEL replaces the pending commit in gnl_trk and one done
+                   answers both. Instead the assertion ``a_one_pending_commit`` in gnl_trk
+                   fires at the CANCEL and the simulation stops.
+=================  ==========================================================================
+
+The tracking model and a top-level tracking test are not written yet. Level
+loops that run (rather than frozen steps) are checked only in the decimator's
+unit tests, because the moment a released loop starts is not visible at the
+top level.
+

@@ -1,0 +1,131 @@
+"""Register map of the host interface, read from the tables of doc/interface.rst."""
+
+import pathlib
+import re
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+INTERFACE = ROOT / "doc" / "interface.rst"
+
+# Blocks repeated per band, ring or channel: table's first name, base, stride
+BLOCKS = {
+    "FE_CFG0": (0x0100, 0x40, "bands"),
+    "IMIT_CFG0": (0x0200, 0x40, "bands"),
+    "RING_ADDR": (0x0700, 0x20, "rings"),
+    "CH_TAP01": (0x4000, 0x80, "channels"),
+}
+BAND_NAMES = ("L1", "L5")
+RING_NAMES = ("ACQ", "MEAS", "CORR")
+
+# Registers whose value follows the sample traffic, so their reset value can
+# only be read with the sample path held still
+TRAFFIC = {"SC_LO", "SC_HI", "FE_STATUS", "FE_DC", "FE_HIST01", "FE_HIST23", "FE_HIST45", "FE_HIST67",
+           "DEC_STATUS", "STATUS", "IMIT_NOTCH_FREQ", "IMIT_NOTCH_DEPTH", "IMIT_BLANK_COUNT"}
+
+
+class Register:
+    def __init__(self, name, addr, access, reset, fields, mask, block=None, index=None):
+        self.name = name
+        self.addr = addr
+        self.access = access
+        self.reset = reset
+        self.fields = fields
+        self.mask = mask
+        self.block = block
+        self.index = index
+
+    def __repr__(self):
+        return f"{self.name}@{self.addr:04x} {self.access} reset={self.reset} mask={self.mask:08x}"
+
+
+def field_mask(text):
+    """Bits named by [h:l] or [b] ranges, or the whole word when none are given."""
+    ranges = re.findall(r"(?:^|,\s*)\[(\d+)(?::(\d+))?\]\s+[A-Za-z_]", text)
+    if not ranges:
+        return 0xFFFFFFFF
+    mask = 0
+    for high, low in ranges:
+        high = int(high)
+        low = int(low) if low else high
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    return mask
+
+
+def build_values(params):
+    l5 = params["NUM_L5_CH"] if params["EN_L5"] else 0
+    build0 = params["NUM_LANES"] | (params["NUM_L1_CH"] << 16) | (l5 << 24)
+    build1 = (params["CODE_CHIPS"] | (params["JOB_DEPTH"] << 16) | (params["EN_L5"] << 24)
+              | (params["EN_MPMON"] << 25))
+    return {"BUILD0": build0, "BUILD1": build1}
+
+
+def parse_tables(text):
+    """Rows of every register table: (offset, name, type, reset, fields)."""
+    rows = []
+    table = []
+    for line in text.splitlines():
+        match = re.match(r"^(0x[0-9A-Fa-f]{2,4})\s+([A-Z][A-Z0-9_]+)\s+(RO/WO|RW/WO|RO|RW|W1C|WO)\s+(\S+)\s*(.*)$",
+                         line)
+        if match:
+            table.append(match.groups())
+        elif line.startswith("====") and table and not line.strip().replace("=", "").strip():
+            pass
+        elif table and not line.strip():
+            rows.append(table)
+            table = []
+    if table:
+        rows.append(table)
+    return rows
+
+
+def parse_reset(text, name, builds):
+    if text == "build":
+        return builds[name]
+    if text == "n/a":
+        return None
+    return int(text, 0)
+
+
+def register_map(params, path=INTERFACE):
+    """Every register of a build, at its absolute address."""
+    text = pathlib.Path(path).read_text()
+    builds = build_values(params)
+    num_ch = params["NUM_L1_CH"] + (params["NUM_L5_CH"] if params["EN_L5"] else 0)
+    counts = {"bands": 2, "rings": 3, "channels": num_ch}
+    registers = []
+    for table in parse_tables(text):
+        first = table[0][1]
+        if first in BLOCKS:
+            base, stride, kind = BLOCKS[first]
+            for index in range(counts[kind]):
+                for offset, name, access, reset, fields in table:
+                    addr = base + stride * index + int(offset, 16)
+                    registers.append(Register(name, addr, access, parse_reset(reset, name, builds), fields,
+                                              field_mask(fields), kind, index))
+        else:
+            for offset, name, access, reset, fields in table:
+                mask = field_mask(fields)
+                if fields.startswith("Same fields") and registers:
+                    mask = registers[-1].mask
+                registers.append(Register(name, int(offset, 16), access, parse_reset(reset, name, builds),
+                                          fields, mask))
+    return registers
+
+
+def label(reg):
+    if reg.block == "bands":
+        return f"{reg.name}_{BAND_NAMES[reg.index]}"
+    if reg.block == "rings":
+        return f"{reg.name}_{RING_NAMES[reg.index]}"
+    if reg.block == "channels":
+        return f"{reg.name}_{reg.index}"
+    return reg.name
+
+
+def by_label(registers):
+    return {label(r): r for r in registers}
+
+
+if __name__ == "__main__":
+    params = dict(NUM_LANES=8, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=1, EN_MPMON=1, CODE_CHIPS=1023, JOB_DEPTH=8)
+    for reg in register_map(params):
+        print(f"{label(reg):24s} {reg}")

@@ -1,0 +1,116 @@
+"""Test signals for the front ends: GPS C/A codes, noise, tones and pulses."""
+
+import numpy as np
+
+SAMPLE_RATE = 40.92e6
+CHIP_RATE = 1.023e6
+CA_CHIPS = 1023
+L1_TRACK_BAND = 4.092e6
+
+# G2 output taps of each C/A PRN (IS-GPS-200, table 3-Ia)
+CA_G2_TAPS = {
+    1: (2, 6), 2: (3, 7), 3: (4, 8), 4: (5, 9), 5: (1, 9), 6: (2, 10), 7: (1, 8), 8: (2, 9),
+    9: (3, 10), 10: (2, 3), 11: (3, 4), 12: (5, 6), 13: (6, 7), 14: (7, 8), 15: (8, 9),
+    16: (9, 10), 17: (1, 4), 18: (2, 5), 19: (3, 6), 20: (4, 7), 21: (5, 8), 22: (6, 9),
+    23: (1, 3), 24: (4, 6), 25: (5, 7), 26: (6, 8), 27: (7, 9), 28: (8, 10), 29: (1, 6),
+    30: (2, 7), 31: (3, 8), 32: (4, 9),
+}
+
+
+def ca_code(prn):
+    """C/A code of one PRN as 0/1 chips."""
+    g1 = [1] * 10
+    g2 = [1] * 10
+    tap_a, tap_b = CA_G2_TAPS[prn]
+    chips = np.zeros(CA_CHIPS, dtype=np.uint8)
+    for n in range(CA_CHIPS):
+        chips[n] = g1[9] ^ g2[tap_a - 1] ^ g2[tap_b - 1]
+        g1 = [g1[2] ^ g1[9]] + g1[:9]
+        g2 = [g2[1] ^ g2[2] ^ g2[5] ^ g2[7] ^ g2[8] ^ g2[9]] + g2[:9]
+    return chips
+
+
+def code_samples(chips, count, code_phase_chips=0.0, doppler_hz=0.0, fs=SAMPLE_RATE):
+    """Chip value (+1/-1) at each sample, with code Doppler from the carrier."""
+    rate = CHIP_RATE * (1.0 + doppler_hz / 1575.42e6)
+    position = code_phase_chips + np.arange(count) * rate / fs
+    index = np.floor(position).astype(np.int64) % len(chips)
+    return 1.0 - 2.0 * chips[index]
+
+
+def noise(rng, count, sigma=1.0):
+    return sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+
+
+def amplitude_for_cn0(cn0_dbhz, sigma=1.0, fs=SAMPLE_RATE):
+    """Carrier amplitude giving C/N0 against complex noise of sigma per part."""
+    return np.sqrt(10.0 ** (cn0_dbhz / 10.0) * 2.0 * sigma * sigma / fs)
+
+
+def amplitude_for_tone(tone_db, sigma=1.0, band=L1_TRACK_BAND, fs=SAMPLE_RATE):
+    """Tone amplitude for a power tone_db above the noise in the tracking band."""
+    return np.sqrt(10.0 ** (tone_db / 10.0) * 2.0 * sigma * sigma * band / fs)
+
+
+def gps_signal(count, prn, cn0_dbhz, doppler_hz=0.0, code_phase_chips=0.0, phase=0.0,
+               bits=None, bit_ms=20, sigma=1.0, fs=SAMPLE_RATE):
+    """Complex baseband C/A signal; bits (+1/-1) change every bit_ms."""
+    n = np.arange(count)
+    code = code_samples(ca_code(prn), count, code_phase_chips, doppler_hz, fs)
+    if bits is not None:
+        per_bit = int(round(bit_ms * 1e-3 * fs))
+        code = code * np.asarray(bits)[(n // per_bit) % len(bits)]
+    carrier = np.exp(1j * (2 * np.pi * doppler_hz * n / fs + phase))
+    return amplitude_for_cn0(cn0_dbhz, sigma, fs) * code * carrier
+
+
+def tone(count, freq_hz, amplitude, sweep_hz_per_s=0.0, start=0, fs=SAMPLE_RATE):
+    """Complex tone, switched on at sample start, optionally swept."""
+    t = np.arange(count) / fs
+    phase = 2 * np.pi * (freq_hz * t + 0.5 * sweep_hz_per_s * t * t)
+    out = amplitude * np.exp(1j * phase)
+    out[:start] = 0
+    return out
+
+
+def pulses(count, period, duty, amplitude, rng):
+    """Pulse train of random-phase bursts, duty fraction of each period on."""
+    on = (np.arange(count) % period) < int(round(period * duty))
+    return on * amplitude * np.exp(2j * np.pi * rng.random(count))
+
+
+def adc_codes(x, step):
+    """Ideal 4-bit mid-rise ADC: code = floor(x / step), clipped to -8..7."""
+    i = np.clip(np.floor(x.real / step), -8, 7).astype(np.int64)
+    q = np.clip(np.floor(x.imag / step), -8, 7).astype(np.int64)
+    return i, q
+
+
+def rf_units(x):
+    """Analog samples in 1/256 of an ADC step at unity gain, for the RF model."""
+    return np.round(x.real * 256).astype(np.int64), np.round(x.imag * 256).astype(np.int64)
+
+
+def write_sample_file(path, l1_i, l1_q, l5_i=None, l5_q=None, marks=()):
+    count = len(l1_i)
+    if l5_i is None:
+        l5_i = np.zeros(count, dtype=np.int64)
+        l5_q = np.zeros(count, dtype=np.int64)
+    mark = np.zeros(count, dtype=np.int64)
+    for m in marks:
+        mark[m] = 1
+    table = np.stack([l1_i, l1_q, l5_i, l5_q, mark], axis=1)
+    np.savetxt(path, table, fmt="%d")
+
+
+def read_sample_file(path):
+    table = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    return table[:, 0], table[:, 1], table[:, 2], table[:, 3], table[:, 4]
+
+
+def write_noise_file(path, count, seed, sigma=2.0):
+    """Raw ADC noise on both bands, the default traffic of register tests."""
+    rng = np.random.default_rng(seed)
+    l1_i, l1_q = adc_codes(noise(rng, count, sigma), 1.0)
+    l5_i, l5_q = adc_codes(noise(rng, count, sigma), 1.0)
+    write_sample_file(path, l1_i, l1_q, l5_i, l5_q)

@@ -1,0 +1,362 @@
+// Top-level testbench of the Gunnel-GNSS baseband
+`timescale 1ps / 1ps
+
+module gnl_tb_top #(
+  parameter int unsigned NUM_LANES  = 8,
+  parameter int unsigned NUM_L1_CH  = 2,
+  parameter int unsigned NUM_L5_CH  = 1,
+  parameter bit          EN_L5      = 1'b1,
+  parameter bit          EN_MPMON   = 1'b1,
+  parameter int unsigned CODE_CHIPS = 1023,
+  parameter int unsigned JOB_DEPTH  = 8
+);
+  import gnl_pkg::*;
+  import gnl_tb_pkg::*;
+
+  localparam int unsigned CORE_PERIOD_PS = 2036;
+
+  // Clocks
+  logic        core_clk = 1'b0;
+  logic        sample_clk = 1'b0;
+  bit          core_clk_hold = 0;
+  int unsigned sample_div = 12;
+  int unsigned sample_skew_ps = 7;
+  int unsigned sample_phase_ps = 613;
+  longint      core_cycles = 0;
+  longint      sample_cycles = 0;
+
+  initial begin
+    forever begin
+      #(CORE_PERIOD_PS / 2);
+      if (!core_clk_hold || core_clk) core_clk = !core_clk;
+    end
+  end
+
+  // The sample clock is a little slower than its ratio, so its phase against
+  // the core clock drifts through every value during a test.
+  initial begin
+    int unsigned period;
+    void'($value$plusargs("SAMPLE_DIV=%d", sample_div));
+    void'($value$plusargs("SAMPLE_SKEW_PS=%d", sample_skew_ps));
+    void'($value$plusargs("SAMPLE_PHASE_PS=%d", sample_phase_ps));
+    if (sample_div < MIN_SAMPLE_GAP) begin
+      tb_fail($sformatf("SAMPLE_DIV %0d is below the minimum gap", sample_div));
+      sample_div = MIN_SAMPLE_GAP;
+    end
+    period = sample_div * CORE_PERIOD_PS + sample_skew_ps;
+    #(sample_phase_ps);
+    forever begin
+      #(period / 2) sample_clk = 1'b1;
+      #(period - period / 2) sample_clk = 1'b0;
+    end
+  end
+
+  always @(posedge core_clk) core_cycles++;
+  always @(posedge sample_clk) sample_cycles++;
+
+  // Resets, asserted from time zero
+  logic core_rst_n = 1'b0;
+  logic sample_rst_n = 1'b0;
+
+  // Host side
+  gnl_tb_axil_if axil (
+    .clk  (core_clk),
+    .rst_n(core_rst_n)
+  );
+
+  gnl_tb_axi_if axi (
+    .clk  (core_clk),
+    .rst_n(core_rst_n)
+  );
+
+  gnl_tb_axi_mem u_mem (.axi(axi));
+
+  // Front ends
+  logic [ADC_W-1:0] l1_i;
+  logic [ADC_W-1:0] l1_q;
+  logic [ADC_W-1:0] l5_i;
+  logic [ADC_W-1:0] l5_q;
+  logic             time_mark;
+  logic [AGC_W-1:0] agc_l1;
+  logic [AGC_W-1:0] agc_l5;
+  logic             irq;
+  logic             pps;
+
+  gnl_tb_adc #(
+    .AGC_W(AGC_W)
+  ) u_adc (
+    .i_clk      (sample_clk),
+    .i_agc_l1   (agc_l1),
+    .i_agc_l5   (agc_l5),
+    .o_l1_i     (l1_i),
+    .o_l1_q     (l1_q),
+    .o_l5_i     (l5_i),
+    .o_l5_q     (l5_q),
+    .o_time_mark(time_mark)
+  );
+
+  gnl_top #(
+    .NUM_LANES (NUM_LANES),
+    .NUM_L1_CH (NUM_L1_CH),
+    .NUM_L5_CH (NUM_L5_CH),
+    .EN_L5     (EN_L5),
+    .EN_MPMON  (EN_MPMON),
+    .CODE_CHIPS(CODE_CHIPS),
+    .JOB_DEPTH (JOB_DEPTH)
+  ) u_dut (
+    .i_sample_clk    (sample_clk),
+    .i_sample_rst_n  (sample_rst_n),
+    .i_l1_i          (l1_i),
+    .i_l1_q          (l1_q),
+    .i_l5_i          (l5_i),
+    .i_l5_q          (l5_q),
+    .i_time_mark     (time_mark),
+    .o_agc_l1        (agc_l1),
+    .o_agc_l5        (agc_l5),
+    .i_core_clk      (core_clk),
+    .i_core_rst_n    (core_rst_n),
+    .i_s_axil_awaddr (axil.awaddr),
+    .i_s_axil_awprot (axil.awprot),
+    .i_s_axil_awvalid(axil.awvalid),
+    .o_s_axil_awready(axil.awready),
+    .i_s_axil_wdata  (axil.wdata),
+    .i_s_axil_wstrb  (axil.wstrb),
+    .i_s_axil_wvalid (axil.wvalid),
+    .o_s_axil_wready (axil.wready),
+    .o_s_axil_bresp  (axil.bresp),
+    .o_s_axil_bvalid (axil.bvalid),
+    .i_s_axil_bready (axil.bready),
+    .i_s_axil_araddr (axil.araddr),
+    .i_s_axil_arprot (axil.arprot),
+    .i_s_axil_arvalid(axil.arvalid),
+    .o_s_axil_arready(axil.arready),
+    .o_s_axil_rdata  (axil.rdata),
+    .o_s_axil_rresp  (axil.rresp),
+    .o_s_axil_rvalid (axil.rvalid),
+    .i_s_axil_rready (axil.rready),
+    .o_m_axi_awid    (axi.awid),
+    .o_m_axi_awaddr  (axi.awaddr),
+    .o_m_axi_awlen   (axi.awlen),
+    .o_m_axi_awsize  (axi.awsize),
+    .o_m_axi_awburst (axi.awburst),
+    .o_m_axi_awcache (axi.awcache),
+    .o_m_axi_awprot  (axi.awprot),
+    .o_m_axi_awvalid (axi.awvalid),
+    .i_m_axi_awready (axi.awready),
+    .o_m_axi_wdata   (axi.wdata),
+    .o_m_axi_wstrb   (axi.wstrb),
+    .o_m_axi_wlast   (axi.wlast),
+    .o_m_axi_wvalid  (axi.wvalid),
+    .i_m_axi_wready  (axi.wready),
+    .i_m_axi_bid     (axi.bid),
+    .i_m_axi_bresp   (axi.bresp),
+    .i_m_axi_bvalid  (axi.bvalid),
+    .o_m_axi_bready  (axi.bready),
+    .o_irq           (irq),
+    .o_pps           (pps)
+  );
+
+  // Watchdog
+  longint max_cycles = 2_000_000;
+
+  initial void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+
+  always @(posedge core_clk) begin
+    if (core_cycles > max_cycles) begin
+      $display("ERROR: watchdog expired after %0d core cycles", core_cycles);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Traces of the nets between units
+  bit trace = 0;
+  bit trace_path = 0;
+  int fe_fd = 0;
+  int imit_fd = 0;
+  int imit_l5_fd = 0;
+  int cap_fd = 0;
+  int acq_fd = 0;
+  int l1_pair_fd = 0;
+  int l5_pair_fd = 0;
+  int mark_fd = 0;
+  int snap_fd = 0;
+
+  function automatic void open_traces(bit path_too = 1);
+    trace      = 1;
+    trace_path = path_too;
+    fe_fd      = $fopen("trace_fe.txt", "w");
+    imit_fd    = $fopen("trace_imit_l1.txt", "w");
+    imit_l5_fd = $fopen("trace_imit_l5.txt", "w");
+    cap_fd     = $fopen("trace_capture.txt", "w");
+    acq_fd     = $fopen("trace_acq.txt", "w");
+    l1_pair_fd = $fopen("trace_l1_pairs.txt", "w");
+    l5_pair_fd = $fopen("trace_l5_pairs.txt", "w");
+    mark_fd    = $fopen("trace_marks.txt", "w");
+    snap_fd    = $fopen("trace_snap.txt", "w");
+  endfunction
+
+  function automatic void close_traces();
+    trace = 0;
+    $fclose(fe_fd);
+    $fclose(imit_fd);
+    $fclose(imit_l5_fd);
+    $fclose(cap_fd);
+    $fclose(acq_fd);
+    $fclose(l1_pair_fd);
+    $fclose(l5_pair_fd);
+    $fclose(mark_fd);
+    $fclose(snap_fd);
+  endfunction
+
+  // gnl_imit sees every popped sample, so its output strobes count SC
+  longint imit_count[NUM_BANDS];
+
+  always @(posedge core_clk) begin
+    iq_t fe_l1;
+    iq_t fe_l5;
+    iq_t imit_l1;
+    iq_t imit_l5;
+    fe_l1   = u_dut.fe_l1;
+    fe_l5   = u_dut.fe_l5;
+    imit_l1 = u_dut.imit_smp[BAND_L1];
+    imit_l5 = u_dut.imit_smp[BAND_L5];
+    if (!core_rst_n) begin
+      imit_count = '{default: 0};
+    end
+    if (trace && trace_path && core_rst_n) begin
+      if (u_dut.imit_valid[BAND_L5]) begin
+        $fwrite(imit_l5_fd, "%0d %0d %0d %0d\n", imit_count[BAND_L5], int'(imit_l5.i), int'(imit_l5.q),
+                u_dut.imit_blank[BAND_L5]);
+      end
+      if (u_dut.cap_done || u_dut.cap_abort) begin
+        $fwrite(cap_fd, "%s %0d\n", u_dut.cap_done ? "done" : "abort", u_dut.cap_sc);
+      end
+      if (u_dut.fe_valid) begin
+        $fwrite(fe_fd, "%0d %0d %0d %0d %0d %0d\n", u_dut.sc, int'(fe_l1.i), int'(fe_l1.q), int'(fe_l5.i),
+                int'(fe_l5.q), u_dut.fe_tmark);
+        if (u_dut.fe_tmark) $fwrite(mark_fd, "%0d\n", u_dut.sc);
+      end
+      if (u_dut.imit_valid[BAND_L1]) begin
+        $fwrite(imit_fd, "%0d %0d %0d %0d\n", imit_count[BAND_L1], int'(imit_l1.i), int'(imit_l1.q),
+                u_dut.imit_blank[BAND_L1]);
+      end
+      if (u_dut.l1_pair_valid) $fwrite(l1_pair_fd, "%0d %h\n", u_dut.l1_pair_sc, u_dut.l1_pair);
+      if (u_dut.l5_pair_valid) $fwrite(l5_pair_fd, "%0d %h\n", u_dut.l5_pair_sc, u_dut.l5_pair);
+      if (u_dut.snap_we) $fwrite(snap_fd, "%0d %h\n", u_dut.snap_addr, u_dut.snap_wdata);
+    end
+    if (trace && core_rst_n) trace_acq();
+    if (core_rst_n) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (u_dut.imit_valid[band]) imit_count[band]++;
+      end
+    end
+  end
+
+  // Acquisition nets: code loads, passes, corner-turn beats and job outcomes
+  function automatic void trace_acq();
+    acq_pass_t pass;
+    part_t     point;
+    pass = u_dut.pass;
+    if (u_dut.snap_we) $fwrite(acq_fd, "snap %0d %h\n", u_dut.snap_addr, u_dut.snap_wdata);
+    if (u_dut.cap_done || u_dut.cap_abort) begin
+      $fwrite(acq_fd, "%s %0d %0d\n", u_dut.cap_done ? "cap_done" : "cap_abort", u_dut.cap_sc, core_cycles);
+    end
+    if (u_dut.cbuf_we) $fwrite(acq_fd, "cb %0d %0d\n", u_dut.cbuf_addr, u_dut.cbuf_chip);
+    if (u_dut.load_done) $fwrite(acq_fd, "load_done\n");
+    if (u_dut.cap_start) $fwrite(acq_fd, "cap_start %0d\n", core_cycles);
+    if (u_dut.pass_valid && u_dut.pass_ready && !u_dut.acq_abort) begin
+      $fwrite(acq_fd, "pass %0d %0d %0d %0d %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms,
+              longint'(pass.centre_rate), pass.last_pass, pass.pass, core_cycles);
+    end
+    if (u_dut.ct_valid) begin
+      $fwrite(acq_fd, "ct %0d %0d %0d %0d", u_dut.ct_lane, u_dut.ct_first_ms, u_dut.ct_last_ms, u_dut.ct_lane_mask);
+      for (int k = 0; k < FFT_PAR; k++) begin
+        point = u_dut.ct_pts[k];
+        $fwrite(acq_fd, " %0d %0d", int'(point.i), int'(point.q));
+      end
+      $fwrite(acq_fd, "\n");
+    end
+    if (u_dut.pass_done) $fwrite(acq_fd, "pass_done %0d\n", core_cycles);
+    if (u_dut.parity_err) $fwrite(acq_fd, "parity_err %0d\n", core_cycles);
+    if (u_dut.acq_abort) $fwrite(acq_fd, "abort %0d\n", core_cycles);
+    if (u_dut.res_valid && u_dut.res_ready) $fwrite(acq_fd, "res %h\n", u_dut.res);
+    if (u_dut.job_valid && u_dut.job_ready) $fwrite(acq_fd, "job %h\n", u_dut.job);
+  endfunction
+
+  // SC counts every popped sample and restarts only with a core reset
+  longint last_sc = -1;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      last_sc = -1;
+    end else if (u_dut.fe_valid === 1'b1) begin
+      if (last_sc >= 0 && longint'(u_dut.sc) != last_sc + 1) begin
+        tb_fail($sformatf("SC %0d popped after %0d", u_dut.sc, last_sc));
+      end
+      last_sc = longint'(u_dut.sc);
+    end
+  end
+
+  // Record collection
+  gnl_record_monitor monitor;
+
+  always @(posedge core_clk) begin
+    if (monitor != null) begin
+      while (u_mem.completed.size() > 0) monitor.take(u_mem.completed.pop_front());
+    end
+  end
+
+  // Reset control. Each task returns just after the edge where its reset is
+  // released, so an access driven next lands in the first cycle out of reset.
+  task automatic reset_all(int unsigned core_hold = 40);
+    core_rst_n   = 1'b0;
+    sample_rst_n = 1'b0;
+    repeat (core_hold) @(posedge core_clk);
+    repeat (4) @(posedge sample_clk);
+    @(posedge sample_clk);
+    sample_rst_n <= 1'b1;
+    @(posedge core_clk);
+    core_rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_core(int unsigned hold);
+    @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    repeat (hold) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_sample(int unsigned hold);
+    @(posedge sample_clk);
+    sample_rst_n <= 1'b0;
+    repeat (hold) @(posedge sample_clk);
+    sample_rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_core(longint cycles);
+    repeat (cycles) @(posedge core_clk);
+  endtask
+
+  // Tests
+  gnl_axil_host host;
+  gnl_regmap    regmap;
+  string        test_name = "top_smoke";
+
+  `include "gnl_tb_tests.svh"
+
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    regmap = new();
+    host   = new(axil);
+    host.map = regmap;
+    host.idle();
+    if ($test$plusargs("TRACE")) open_traces();
+    run_test(test_name);
+    if (trace) close_traces();
+    if (monitor != null) monitor.close_log();
+    tb_finish(test_name);
+    $finish;
+  end
+
+endmodule

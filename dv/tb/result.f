@@ -1,0 +1,1 @@
+gnl_tb_result.sv

@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+"""Check the acquisition nets of a top-level run against the model."""
+
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import gnl_acq_model as acq  # noqa: E402
+import gnl_model as model  # noqa: E402
+
+SHOWN = 6
+BEATS_PER_LANE = acq.FFT_N // 4
+MS_SAMPLES = 40920
+SNAP_WORDS = 1279
+
+# acq_result_t of gnl_pkg, most significant field first
+RESULT_FIELDS = (("job", 3), ("tag", 16), ("status", 8), ("attempt", 4), ("saturated", 1), ("handoff", 1),
+                 ("capture_sc", 64), ("peaks", 4 * 53), ("floor", 32), ("threshold", 32), ("crossings", 32),
+                 ("tests_run", 3), ("tests_passed", 3), ("peaks_verified", 3), ("cycles", 32))
+STATUS = {0x00: "ACQUIRED", 0x01: "VERIFIED", 0x02: "NOT_FOUND", 0x03: "CAPTURED", 0x04: "FALSE_ALARM",
+          0x10: "ABORT_RESTART", 0x11: "ABORT_PARITY", 0x12: "ABORT_HOST", 0x13: "ABORT_NO_SNAP",
+          0x14: "ABORT_RESET"}
+
+
+def decode_result(text):
+    value = int(text, 16)
+    width = sum(w for _, w in RESULT_FIELDS)
+    out = {}
+    for name, w in RESULT_FIELDS:
+        width -= w
+        out[name] = (value >> width) & ((1 << w) - 1)
+    peaks = []
+    for k in range(4):
+        p = (out["peaks"] >> (53 * k)) & ((1 << 53) - 1)
+        dopp = (p >> 32) & 0x3F
+        peaks.append(dict(bin=p >> 38, dopp=dopp - 64 if dopp >= 32 else dopp, value=p & 0xFFFFFFFF))
+    out["peaks"] = peaks
+    out["status_name"] = STATUS.get(out["status"], f"0x{out['status']:02x}")
+    return out
+
+
+def record_bytes(line):
+    """Bytes 0 to 63 of a record logged as ring, address, response and beats 7 down to 0."""
+    ring, addr, resp, data = line.split()
+    return ring, int(addr, 16), int(resp), int(data, 16).to_bytes(64, "little")
+
+
+def expected_record(result, job):
+    """Acquisition record bytes of doc/interface.rst from one acq_result_t."""
+    out = bytearray(64)
+    out[0] = 0x01
+    out[1] = result["status"]
+    out[2] = (result["job"] & 7) | ((result["attempt"] & 0xF) << 4)
+    out[3] = result["saturated"] | (result["handoff"] << 1) | ((result["peaks_verified"] & 7) << 2)
+    out[4:6] = result["tag"].to_bytes(2, "little")
+    out[6] = (job.get("handoff_ch", 0) & 0x7F) | (job.get("handoff_en", 0) << 7)
+    out[7] = (result["tests_run"] & 7) | ((result["tests_passed"] & 7) << 3)
+    out[8:16] = result["capture_sc"].to_bytes(8, "little")
+    for offset, name in ((16, "floor"), (20, "threshold"), (24, "crossings"), (28, "cycles")):
+        out[offset:offset + 4] = result[name].to_bytes(4, "little")
+    for k, peak in enumerate(result["peaks"]):
+        base = 32 + 8 * k
+        out[base:base + 4] = peak["value"].to_bytes(4, "little")
+        out[base + 4:base + 6] = peak["bin"].to_bytes(2, "little")
+        out[base + 6] = peak["dopp"] & 0xFF
+    return bytes(out)
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >= 1 << 31 else value
+
+
+class Pass:
+    def __init__(self, fields, levels, chips, config):
+        self.start_bin, self.nc_ms, self.snap_ms, rate, self.last, self.number, self.cycle = fields
+        self.levels = levels
+        self.capture_sc = config.get("last_capture_sc")
+        self.rate = signed32(rate)
+        self.beats = []
+        lanes = config["lanes"]
+        self.total = self.nc_ms * lanes * BEATS_PER_LANE
+        self.expected = None
+        if levels is not None and chips is not None:
+            self.expected = acq.pass_partials(levels, chips, self.start_bin, self.nc_ms, self.snap_ms, self.rate,
+                                              lanes, config["code_chips"])
+
+    def expected_beat(self, index, config):
+        lanes = config["lanes"]
+        ms, rest = divmod(index, lanes * BEATS_PER_LANE)
+        lane, cycle = divmod(rest, BEATS_PER_LANE)
+        mask = acq.lane_masked(self.start_bin, lane, self.last, config["code_chips"])
+        points = []
+        for j in range(4 * cycle, 4 * cycle + 4):
+            if j < acq.PARTIALS:
+                points += [int(self.expected[0][ms, lane, j]), int(self.expected[1][ms, lane, j])]
+            else:
+                points += [0, 0]
+        return [lane, int(ms == 0), int(ms == self.nc_ms - 1), int(mask)] + points
+
+
+def float_peak(levels, chips, config, snap_ms, nc_ms):
+    """Code bin and Doppler bin of the largest cell over the whole range, in double precision."""
+    i_part, q_part = acq.pass_partials(levels, chips, 0, nc_ms, snap_ms, config["centre_rate"], 2046, 1023)
+    z = np.zeros((nc_ms, 2046, acq.FFT_N), dtype=complex)
+    z[:, :, :acq.PARTIALS] = i_part + 1j * q_part
+    power = (np.abs(np.fft.fft(z, axis=2)) ** 2).sum(axis=0)
+    b, k = np.unravel_index(np.argmax(power), power.shape)
+    return int(b), int(k - 64 if k >= 32 else k)
+
+
+def main():
+    problems = []
+    config = json.loads(pathlib.Path("acq_config.json").read_text())
+    lanes = config["lanes"]
+    job = config["search"]
+    job["centre_rate"] = signed32(job["centre_rate"])
+    want_chips = acq.code_buffer(config["code"], config["code_chips"])
+
+    lines = pathlib.Path("trace_acq.txt").read_text().splitlines() if pathlib.Path("trace_acq.txt").exists() else []
+    if not lines:
+        print("MISMATCH no acquisition trace")
+        return 1
+
+    snapshot = {}
+    levels = None
+    loads = []
+    load = []
+    chips = None
+    queue = []
+    done = []
+    captures = []
+    results = []
+    events = []
+    beat_errors = 0
+    for line in lines:
+        word = line.split()
+        tag = word[0]
+        if tag == "snap":
+            snapshot[int(word[1])] = int(word[2], 16)
+            levels = None
+        elif tag in ("cap_done", "cap_abort"):
+            captures.append((tag, int(word[1]), int(word[2])))
+            events.append(tag)
+            if tag == "cap_done":
+                config["last_capture_sc"] = int(word[1])
+                if sorted(snapshot) != list(range(SNAP_WORDS)):
+                    problems.append(f"capture done with {len(snapshot)} snapshot words written")
+                problems += model.check_snapshot(sorted(snapshot.items()))
+                levels = acq.snapshot_levels([snapshot.get(a, 0) for a in range(SNAP_WORDS)])
+        elif tag == "cb":
+            load.append((int(word[1]), int(word[2])))
+        elif tag == "load_done":
+            loads.append(load)
+            addrs = [a for a, _ in load]
+            seen = np.array([c for _, c in load], dtype=np.int64)
+            if addrs != list(range(config["code_chips"])):
+                problems.append(f"code load {len(loads)} wrote {len(addrs)} chips, not addresses 0 to "
+                                f"{config['code_chips'] - 1} in order")
+            elif not np.array_equal(seen, want_chips):
+                bad = np.nonzero(seen != want_chips)[0]
+                problems.append(f"code load {len(loads)}: {len(bad)} chips differ from the model, first at {bad[0]}")
+            chips = seen if len(seen) == config["code_chips"] else None
+            load = []
+        elif tag == "pass":
+            if levels is None:
+                problems.append("a pass was issued with no completed capture in the snapshot")
+            queue.append(Pass([int(w) for w in word[1:8]], levels, chips, config))
+            events.append("pass")
+        elif tag == "ct":
+            beat = [int(w) for w in word[1:]]
+            if not queue:
+                problems.append(f"corner-turn beat with no pass issued: {beat[:4]}")
+                continue
+            current = queue[0]
+            index = len(current.beats)
+            current.beats.append(beat)
+            if current.expected is not None:
+                want = current.expected_beat(index, config)
+                if beat != want:
+                    beat_errors += 1
+                    if beat_errors <= SHOWN:
+                        problems.append(f"pass {len(done)} (start_bin {current.start_bin}, rate {current.rate}, "
+                                        f"snap_ms {current.snap_ms}) beat {index}: seen {beat}, expected {want}")
+            if len(current.beats) == current.total:
+                done.append(queue.pop(0))
+        elif tag == "abort":
+            queue.clear()
+            events.append("abort")
+        elif tag == "res":
+            results.append(decode_result(word[1]))
+            events.append("res")
+        elif tag == "cap_start":
+            events.append("cap_start")
+    if beat_errors > SHOWN:
+        problems.append(f"{beat_errors} corner-turn beats differ in all")
+    if queue:
+        problems.append(f"{len(queue)} passes did not stream all their beats")
+
+    # Pass rules of the search geometry
+    search_passes = [p for p in done if p.nc_ms == job["nc_ms"]]
+    count = -(-job["bin_count"] // lanes)
+    bins = [(job["start_bin"] + k * lanes) % 2046 for k in range(count)]
+    seen_bins = [p.start_bin for p in search_passes[:count]]
+    if "search" in config["jobs"] and config["kind"] not in ("restart",):
+        if seen_bins != bins:
+            problems.append(f"search passes start at bins {seen_bins[:8]}..., expected {bins[:8]}...")
+        lasts = [p.last for p in search_passes[:count]]
+        if lasts != [0] * (count - 1) + [1]:
+            problems.append("last_pass is not set on exactly the last search pass")
+    for p in done:
+        if p.snap_ms + p.nc_ms > 20:
+            problems.append(f"pass reads snapshot ms {p.snap_ms} to {p.snap_ms + p.nc_ms - 1}, beyond the snapshot")
+
+    # Job outcomes
+    kinds = config["jobs"]
+    records = [r for r in results]
+    summary = [r["status_name"] for r in records]
+    for r in records:
+        if r["tag"] != job["tag"]:
+            problems.append(f"result of job {r['job']} carries tag {r['tag']:#x}")
+    first_done = next((c for c in captures if c[0] == "cap_done"), None)
+    if config["kind"] == "restart":
+        if not captures or captures[0][0] != "cap_abort":
+            problems.append(f"the sample reset did not abort the capture (capture events {captures[:2]})")
+        if summary[:1] != ["ABORT_RESTART"]:
+            problems.append(f"first record {summary[:1]}, expected ABORT_RESTART")
+        # The capture start cleared the snapshot, so the search captures first
+        if summary[1:2] not in (["VERIFIED"], ["NOT_FOUND"], ["ABORT_RESTART"]):
+            problems.append(f"search behind the aborted capture ended {summary[1:2]}")
+        elif summary[1:2] != ["ABORT_RESTART"] and [c[0] for c in captures[1:2]] != ["cap_done"]:
+            problems.append("the search behind the aborted capture ran without a capture of its own")
+    else:
+        if summary[:1] != ["CAPTURED"]:
+            problems.append(f"first record {summary[:1]}, expected CAPTURED")
+        elif first_done and records[0]["capture_sc"] != first_done[1]:
+            problems.append(f"capture record SC {records[0]['capture_sc']}, capture wrote from {first_done[1]}")
+        if first_done and first_done[1] % MS_SAMPLES:
+            problems.append(f"capture SC {first_done[1]} is not a multiple of {MS_SAMPLES}")
+        if len(summary) < 2 or (job["bin_count"] == 2046 and summary[1] != "VERIFIED"):
+            problems.append(f"search ended {summary[1:2]}, a {config['signal']['cn0']} dB-Hz signal should verify")
+
+    # The search job, bit for bit from its snapshot and descriptor
+    searches = [r for r in records if r["status_name"] in ("VERIFIED", "NOT_FOUND")]
+    issued = done + queue
+    if len(searches) == 1 and issued and issued[0].levels is not None and chips is not None:
+        first = issued[0]
+        search = acq.SearchModel(job, lanes, config["code_chips"], first.levels, want_chips, first.capture_sc)
+        want = search.run()
+        seen = searches[0]
+        want_passes = [(p["start_bin"], p["nc_ms"], p["snap_ms"], p["centre_rate"], p["last_pass"])
+                       for p in search.passes]
+        seen_passes = [(p.start_bin, p.nc_ms, p.snap_ms, p.rate, p.last) for p in issued]
+        if seen_passes != want_passes:
+            k = next((k for k, (a, b) in enumerate(zip(seen_passes, want_passes)) if a != b),
+                     min(len(seen_passes), len(want_passes)))
+            problems.append(f"{len(seen_passes)} passes issued, the model issues {len(want_passes)}, first "
+                            f"difference at pass {k}: seen {seen_passes[k:k + 1]}, expected {want_passes[k:k + 1]}")
+        for name in ("crossings", "saturated", "tests_run", "tests_passed", "peaks_verified", "floor", "threshold"):
+            if seen[name] != want[name]:
+                problems.append(f"search result {name} {seen[name]}, expected {want[name]}")
+        if seen["status_name"] != want["status"]:
+            problems.append(f"search result {seen['status_name']}, expected {want['status']}")
+        for k in range(4):
+            a = seen["peaks"][k]
+            b = want["peaks"][k]
+            if (a["bin"], a["dopp"], a["value"]) != (b["bin"], b["dopp"], b["value"]):
+                problems.append(f"peak slot {k}: seen {a}, expected bin {b['bin']} Doppler {b['dopp']} value "
+                                f"{b['value']}")
+        if seen["capture_sc"] != first.capture_sc or seen["attempt"] != 1 or seen["handoff"]:
+            problems.append(f"search result capture_sc {seen['capture_sc']} attempt {seen['attempt']} handoff "
+                            f"{seen['handoff']}, expected {first.capture_sc}, 1 and 0")
+    elif "search" in kinds and searches:
+        problems.append("the search could not be modelled (no snapshot or code before its passes)")
+
+    # Ring records against the results handed to the record master
+    logged = []
+    if pathlib.Path("records.txt").exists():
+        logged = [record_bytes(line) for line in pathlib.Path("records.txt").read_text().splitlines() if line.strip()]
+    acq_records = [entry for entry in logged if entry[0] == "ACQ"]
+    if len(acq_records) != len(records):
+        problems.append(f"{len(acq_records)} acquisition records in the ring for {len(records)} results")
+    for k, (entry, result) in enumerate(zip(acq_records, records)):
+        want = expected_record(result, {})
+        if entry[2] != 0:
+            problems.append(f"acquisition record {k} answered {entry[2]}")
+        if entry[3] != want:
+            diff = [n for n in range(64) if entry[3][n] != want[n]]
+            problems.append(f"acquisition record {k} differs from its result in bytes {diff}: seen "
+                            f"{entry[3].hex()}, expected {want.hex()}")
+        if entry[1] != 0x10000 + 64 * (k % 16):
+            problems.append(f"acquisition record {k} at {entry[1]:#x}, expected slot {k % 16}")
+
+    # Where the signal is, in double precision, against the search's best peak
+    peak_text = ""
+    if levels is not None and chips is not None and job["bin_count"] == 2046 and len(records) >= 2:
+        code_bin, dopp_bin = float_peak(levels, chips, job, 0, job["nc_ms"])
+        # The record lists four peaks in no stated order, so the largest is compared
+        peak = max(records[1]["peaks"], key=lambda entry: entry["value"])
+        peak_text = f", model peak bin {code_bin} Doppler {dopp_bin}, record peak bin {peak['bin']} Doppler " \
+                    f"{peak['dopp']}"
+        dopp_slack = 1 if config["kind"] in ("midbin", "bitflip") else 0
+        if (min((peak["bin"] - code_bin) % 2046, (code_bin - peak["bin"]) % 2046) > 1
+                or abs(peak["dopp"] - dopp_bin) > dopp_slack):
+            problems.append(f"best peak at bin {peak['bin']} Doppler {peak['dopp']}, the model's is at "
+                            f"bin {code_bin} Doppler {dopp_bin}")
+        if config["kind"] == "straddle" and code_bin not in (2044, 2045, 0, 1):
+            problems.append(f"the signal sits at bin {code_bin}, not across the millisecond boundary")
+    if config["kind"] == "queue":
+        order = [e for e in events if e in ("res", "cap_start")]
+        if order[:4] != ["cap_start", "res", "res", "cap_start"]:
+            problems.append(f"captures and results came as {order[:5]}, the second capture must follow the search")
+
+    for line in problems:
+        print("MISMATCH", line)
+    print(f"acquisition: {len(loads)} code loads, {len(done)} passes, {sum(len(p.beats) for p in done)} beats, "
+          f"records {summary}{peak_text}, {len(problems)} problems")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

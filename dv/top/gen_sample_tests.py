@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Host scripts and sample files for the sample path tests."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import gnl_regs  # noqa: E402
+import gnl_signal as sig  # noqa: E402
+
+OKAY = 0
+SAMPLES_LOST = 1 << 1
+AGC_MANUAL = 0x80
+PATH_KINDS = ("path", "mitigation", "snapshot")
+SNAPSHOT_SAMPLES = 40920 + 20 * 40920 + 3000
+
+# Frozen requantizer steps near 0.59 sigma of each stream's sums at 2 ADC steps of noise
+RQ_MANUAL = dict(l1_trk=60, l1_acq=85, l5_trk=27)
+
+# Blanker and notches as the unit tests of gnl_imit run them
+MITIGATION = dict(blank_en=1, blank_thresh=100, blank_holdoff=4, notch_en=3, notch_track=3,
+                  notch_freq_init=(0, 0), notch_mu_log2=4, notch_rho_log2=6)
+PULSE_PERIOD = 410
+PULSE_LENGTH = 41
+PULSE_HZ = 1.5e6
+PULSE_STEPS = 20.0
+TONE_HZ = 1.1e6
+TONE_STEPS = 5.0
+TONE_NOISE = 0.42
+
+
+def imit_words(cfg):
+    cfg0 = (cfg["blank_en"] | (cfg["notch_en"] << 1) | (cfg["notch_track"] << 3) | (cfg["notch_mu_log2"] << 12)
+            | (cfg["notch_rho_log2"] << 16) | (cfg["blank_holdoff"] << 24))
+    init = (cfg["notch_freq_init"][0] & 0xFFFF) | ((cfg["notch_freq_init"][1] & 0xFFFF) << 16)
+    return cfg0, cfg["blank_thresh"], init
+
+
+def path_script(args, params, write, ops, rng):
+    """Configure, trace from a still input, then start the samples.
+
+    The ADC model drives code 0 until the file is opened, and a zero input
+    leaves every filter and loop of the path at its reset state. So the
+    configuration lands before any sample that matters, and the model can
+    start from SC 0 with zeros up to the first file sample.
+    """
+    count = SNAPSHOT_SAMPLES if args.kind == "snapshot" else args.count
+    dc_shift = 4
+    config = dict(kind=args.kind, dc_shift=[dc_shift, dc_shift], rq={k: dict(freeze=1, manual=v)
+                                                                     for k, v in RQ_MANUAL.items()},
+                  imit=[None, None], en_l5=params["EN_L5"], first=[3, -2, -3, 2])
+    for band in ("L1", "L5"):
+        write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | dc_shift)
+    for name, stream in (("l1_trk", "DEC_L1_TRK"), ("l1_acq", "DEC_L1_ACQ"), ("l5_trk", "DEC_L5_TRK")):
+        write(stream, (RQ_MANUAL[name] << 24) | (1 << 20))
+
+    if args.kind == "mitigation":
+        config["imit"][0] = MITIGATION
+        cfg0, cfg1, init = imit_words(MITIGATION)
+        write("IMIT_CFG0_L1", cfg0)
+        write("IMIT_CFG1_L1", cfg1)
+        write("IMIT_NOTCH_INIT_L1", init)
+        n = np.arange(count)
+        x = sig.noise(rng, count, TONE_NOISE) + sig.tone(count, TONE_HZ, TONE_STEPS)
+        on = (n % PULSE_PERIOD) < PULSE_LENGTH
+        x = x + on * PULSE_STEPS * np.exp(2j * np.pi * PULSE_HZ * n / sig.SAMPLE_RATE)
+    else:
+        x = sig.noise(rng, count, 2.0) + 0.7 - 0.4j
+        x += sig.gps_signal(count, 3, 60.0, 1250.0, 100.0, sigma=2.0)
+    l1_i, l1_q = sig.adc_codes(x, 1.0)
+    l5_i, l5_q = sig.adc_codes(sig.noise(rng, count, 2.0) - 0.3 + 0.5j, 1.0)
+
+    # A known non-zero first sample marks where the file starts in SC
+    l1_i[0], l1_q[0], l5_i[0], l5_q[0] = config["first"]
+    sig.write_sample_file("samples.txt", l1_i, l1_q, l5_i, l5_q, marks=[1000, 1001, 5001])
+    pathlib.Path("path_config.json").write_text(json.dumps(config, indent=1) + "\n")
+
+    ops.append("WAIT 200")
+    ops.append("TRACE 1")
+    ops.append("WAIT 100")
+    if args.kind == "snapshot":
+        write("RING_ADDR_ACQ", 0x10000)
+        write("RING_SIZE_ACQ", 4)
+        write("RING_CTRL_ACQ", 1)
+        ops.append("RING ACQ 00010000 400")
+        write("JOB_CTRL", (1 << 8) | 1)
+        write("JOB_SUBMIT", 0)
+    ops.append("SAMPLES samples.txt")
+    ops.append(f"WAIT {int((args.div + 0.01) * count) + 2000}")
+    ops.append("TRACE 0")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=PATH_KINDS + ("flags", "overflow"))
+    parser.add_argument("--seed", type=int, default=21)
+    parser.add_argument("--count", type=int, default=16384)
+    parser.add_argument("--div", type=int, default=12, help="core cycles per sample in the run")
+    parser.add_argument("--EN_L5", type=int, default=1)
+    args = parser.parse_args()
+    params = dict(NUM_LANES=8, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=args.EN_L5, EN_MPMON=args.EN_L5, CODE_CHIPS=1023,
+                  JOB_DEPTH=8)
+    r = gnl_regs.by_label(gnl_regs.register_map(params))
+    ops = []
+
+    def read(name, value, mask=0xFFFFFFFF):
+        ops.append(f"R {r[name].addr:04x} {value:08x} {mask:08x} {OKAY}  # {name}")
+
+    def write(name, value):
+        ops.append(f"W {r[name].addr:04x} {value:08x} {OKAY}  # {name}")
+
+    rng = np.random.default_rng(args.seed)
+    if args.kind in PATH_KINDS:
+        path_script(args, params, write, ops, rng)
+        pathlib.Path("host.txt").write_text("\n".join(ops) + "\n")
+        return 0
+
+    # AGC and requantizer levels frozen, so the path is a pure function of the samples
+    for band in ("L1", "L5"):
+        write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | 4)
+    for stream in ("DEC_L1_TRK", "DEC_L1_ACQ", "DEC_L5_TRK"):
+        write(stream, (0x40 << 24) | (1 << 20))
+
+    if args.kind == "flags":
+        sig.write_noise_file("samples.txt", args.count, args.seed)
+        ops.append("WAIT 2000")
+        read("FE_STATUS_L1", 0, 0x1FF00)
+        # L1 I bit 2 stuck at one, L5 Q bit 0 stuck at zero
+        ops.append("STUCK 0 40 40")
+        ops.append("STUCK 1 01 00")
+        ops.append(f"WAIT {12 * 4096}")
+        read("FE_STATUS_L1", 0x4000, 0xFF00)
+        read("FE_STATUS_L5", 0x0100, 0xFF00)
+        ops.append("STUCK 0 00 00")
+        ops.append("STUCK 1 00 00")
+        ops.append(f"WAIT {12 * 4096}")
+        read("FE_STATUS_L1", 0, 0xFF00)
+        read("FE_STATUS_L5", 0, 0xFF00)
+        # Full-scale input saturates
+        ops.append("STUCK 0 f0 70")
+        ops.append(f"WAIT {12 * 4096}")
+        read("FE_STATUS_L1", 0x10000, 0x10000)
+        ops.append("STUCK 0 00 00")
+    else:
+        sig.write_noise_file("samples.txt", args.count, args.seed)
+        ops.append("WAIT 2000")
+        read("STATUS", 0, SAMPLES_LOST)
+        ops.append("HOLDCORE 64")
+        ops.append("WAIT 400")
+        read("STATUS", SAMPLES_LOST, SAMPLES_LOST)
+        write("STATUS", SAMPLES_LOST)
+        ops.append("WAIT 2000")
+        read("STATUS", 0, SAMPLES_LOST)
+    pathlib.Path("host.txt").write_text("\n".join(ops) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
