@@ -49,6 +49,16 @@ back to back. When ``o_fl_valid`` has come for every pass (the last
 millisecond of each is accumulated) we pulse ``o_flush``, and the search ends
 when the flush's evaluation has been processed.
 
+The evaluation needs each pass's start bin, lane offset and test Doppler bin
+when its cells arrive, so we keep them in a queue of four from issue until the
+pass's evaluation ends. A pass (search or test) is offered only while the queue
+has room. The queue fills only at NC = 1 while the FFT sets the pace, as it
+does at 128 lanes. There the evaluation of pass p ends about 150 cycles after
+gnl_acq frees the slot for pass p + 4, and that pass is offered this much
+later. The correlator does not notice, because pass p + 3 is already loaded
+and pass p + 4 still has most of a millisecond to preload. A 128-lane search
+at NC = 1 takes 2,048 cycles per pass, the FFT's own rate.
+
 Floor and threshold
 -------------------
 
@@ -194,7 +204,9 @@ then has handoff = 1, and gnl_time holds it until the channel confirms.
    * - crossings
      - Crossing cells of the last dwell's search passes.
    * - tests_run, tests_passed, peaks_verified
-     - Tests run, tests crossed and peaks tried in the last dwell.
+     - Tests run, tests crossed and peaks tried in the last dwell. The
+       fields are three bits wide and the two test counts keep only their
+       low three bits, so ten tests read as 2.
    * - cycles
      - Core cycles from acceptance to the record, captures included.
 
@@ -217,7 +229,7 @@ after the last cell.
 Throughput
 ----------
 
-The 128-lane harness measures 353,949 cycles for a full-range 10 ms search of
+The 128-lane harness measures 353,952 cycles for a full-range 10 ms search of
 PRN 7 with one verified peak (A = 3, V = 3), from job acceptance to the record,
 not counting the harness's own snapshot write. The target is 390,000. Each
 search millisecond takes 2,048 cycles, so the 16 passes take 327,680 cycles,
@@ -240,6 +252,14 @@ Verification
        threshold, weak signals and a masked last pass, and a large negative
        drift. Every record field except cycles, every hand-off and every pass
        issued are compared with ``det_model.py``.
+   * - det_model_nc1
+     - The same bench with the stand-in holding two passes, as gnl_acq does,
+       so the FFT sets the pace as it does at 128 lanes. Five jobs: NC = 1
+       across the bin wrap with three 1 ms tests and a hand-off, two weak
+       peaks of five 1 ms tests each (ten tests, recorded as 2), NC = 1 with
+       a masked last pass and a re-dwell, NC = 2 with the search threshold,
+       and NC = 64 with a capture for the verification. Compared with
+       ``det_model.py`` like det_model_jobs.
    * - acqh_l128_full
      - gnl_code, gnl_acq, gnl_dfft and gnl_det at 128 lanes, full-range 10 ms
        search of a simulated C/A PRN at 47 dB-Hz. Checks the peak against the
@@ -254,3 +274,6 @@ Verification
    * - acqh_l8_parity
      - A snapshot parity error during the search, bit for bit, ending in
        ACQ_ABORT_PARITY.
+   * - acqh_l8_nc1
+     - A search of 16 passes at NC = 1 with 1 ms tests, bit for bit and
+       checked for detection.

@@ -123,6 +123,7 @@ module gnl_det
   // Evaluation
   logic                                  eval_clear;
   logic                                  pd_push;
+  logic                                  pd_room;
   logic                                  pd_verify;
   logic        [    BIN_W-1:0]           pd_start;
   logic                                  pass_eval;
@@ -150,6 +151,7 @@ module gnl_det
       .i_pd_offset       (offset_r),
       .i_pd_start        (pd_start),
       .i_pd_k            (peaks[pick_r].dopp),
+      .o_pd_room         (pd_room),
       .i_fl_valid        (i_fl_valid),
       .i_fl_sum          (i_fl_sum),
       .i_fl_lanes        (i_fl_lanes),
@@ -223,13 +225,13 @@ module gnl_det
     o_pass.nc_ms       = job_r.job.nc_ms;
     o_pass.centre_rate = job_r.job.centre_rate;
     o_pass.pass        = PASS_W'(issued_r);
-    if (state_r == ST_SEARCH && issued_r < passes_r && !eval_clear) begin
+    if (state_r == ST_SEARCH && issued_r < passes_r && !eval_clear && pd_room) begin
       o_pass_valid     = 1'b1;
       o_pass.start_bin = next_start_r;
       o_pass.snap_ms   = '0;
       o_pass.last_pass = issued_r == passes_r - PASS_W'(1);
       pd_push          = pass_fire;
-    end else if (state_r == ST_VER_ISSUE) begin
+    end else if (state_r == ST_VER_ISSUE && pd_room) begin
       o_pass_valid     = 1'b1;
       pd_start         = window_start(test_bin_r);
       o_pass.start_bin = pd_start;

@@ -21,6 +21,7 @@ module gnl_det_eval
     input  logic     [    BIN_W-1:0]           i_pd_offset,
     input  logic     [    BIN_W-1:0]           i_pd_start,
     input  logic     [   DOPP_W-1:0]           i_pd_k,
+    output logic                               o_pd_room,
     input  logic                               i_fl_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the mean drops the six bits of the 64 cells per lane
     input  logic     [ NC_SUM_W-1:0]           i_fl_sum,
@@ -96,6 +97,10 @@ module gnl_det_eval
       pd_count_r <= pd_count_r + 3'(i_pd_push) - 3'(pd_pop);
     end
   end
+
+  // At NC = 1 with the FFT setting the pace, gnl_acq frees a slot for pass p+4 about 150 cycles
+  // before the evaluation of pass p ends. The next pass waits for that entry instead of overflowing.
+  assign o_pd_room = pd_count_r != 3'd4;
 
   // Floor and threshold
   logic        [          MEAN_W:0] mean_in_r;

@@ -48,7 +48,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--case", required=True,
-                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity"])
+                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity", "nc1"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--prn", type=int, default=7)
     args = parser.parse_args()
@@ -77,10 +77,14 @@ def main():
     full = args.case == "full"
     start = 0 if full else (true_bin - 24) % BINS
     count = BINS if full else 64
-    job = dict(index=1, kind=0, tag=0x200 + args.prn, centre_rate=0, start_bin=start, bin_count=count, nc_ms=10,
-               a_tests=3, b_needed=2, v_ms=3, verify_peaks=2, alpha=int(2.5 * 4096), search_thresh_en=0,
-               new_capture=0, handoff_en=1, handoff_ch=5, attempts=1, attempt=0, force_capture=0,
-               cap_abort=0, parity_at=0 if parity is not None else -1)
+    nc_ms, v_ms = 10, 3
+    # 1 ms passes and tests back to back over 16 passes, as a full 128-lane search would run them
+    if args.case == "nc1":
+        start, count, nc_ms, v_ms = (true_bin - 70) % BINS, 16 * lanes, 1, 1
+    job = dict(index=1, kind=0, tag=0x200 + args.prn, centre_rate=0, start_bin=start, bin_count=count,
+               nc_ms=nc_ms, a_tests=3, b_needed=2, v_ms=v_ms, verify_peaks=2, alpha=int(2.5 * 4096),
+               search_thresh_en=0, new_capture=0, handoff_en=1, handoff_ch=5, attempts=1, attempt=0,
+               force_capture=0, cap_abort=0, parity_at=0 if parity is not None else -1)
 
     with open("code_cfg.hex", "w") as f:
         f.write(f"{gen_code.pack_cfg(gen_code.ca_cfg(args.prn)):x}\n")

@@ -11,6 +11,7 @@ import dfft_model as fft  # noqa: E402
 NC_FULL = (1 << 32) - 1
 SNAP_MS = 20
 MAX_PEAKS = 4
+COUNT_MASK = 7  # three-bit record fields
 ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED = 0x01, 0x02, 0x03
 ACQ_ABORT_RESTART, ACQ_ABORT_PARITY = 0x10, 0x11
 DOPP_BIN_RATE = 1016800
@@ -248,7 +249,8 @@ class DetModel:
                     break
             rec.update(peaks=[(s[0], s[1], s[2]) if s else (0, 0, 0) for s in plist.slots],
                        floor=best[3] if best else 0, threshold=best[4] if best else 0,
-                       crossings=crossings, tests_run=tests_run, tests_passed=tests_passed,
+                       crossings=crossings, tests_run=tests_run & COUNT_MASK,
+                       tests_passed=tests_passed & COUNT_MASK,
                        peaks_verified=peaks_done, saturated=int(saturated))
             if verified is not None:
                 rec["status"] = ACQ_VERIFIED

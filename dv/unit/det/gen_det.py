@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Jobs for the detection testbench and the records the model expects."""
 
+import argparse
 import os
 import sys
 
@@ -48,12 +49,35 @@ JOBS = [
         force_capture=1, attempt=2, attempts=3),
 ]
 
+# Short dwells, run with the two-pass stand-in so the FFT sets the pace as at 128 lanes
+JOBS_NC1 = [
+    # 96 bins across the wrap at NC = 1, three 1 ms tests back to back, hand-off
+    job(index=0, tag=0x201, nc_ms=1, v_ms=1, start_bin=2000, bin_count=96, sig_bin=30, sig_amp=60, sig_k=12,
+        handoff_en=1, handoff_ch=4, centre_rate=4000000, seed=21),
+    # weak signal at NC = 1, five 1 ms tests per peak, two peaks tried
+    job(index=1, tag=0x202, nc_ms=1, v_ms=1, a_tests=5, b_needed=4, start_bin=100, bin_count=64, sig_bin=140,
+        sig_amp=12, sig_k=40, seed=23),
+    # NC = 1 with the last pass masked past bin 2,045, then a re-dwell
+    job(index=2, tag=0x203, nc_ms=1, v_ms=1, start_bin=2016, bin_count=32, sig_bin=0, sig_amp=0, attempts=2,
+        seed=25),
+    # NC = 2 with the search threshold
+    job(index=3, tag=0x204, nc_ms=2, v_ms=1, start_bin=500, bin_count=48, sig_bin=520, sig_amp=40, sig_k=5,
+        search_thresh_en=1, alpha=4 * 4096, seed=27),
+    # NC = 64, so every peak's verification takes its own capture
+    job(index=4, tag=0x205, nc_ms=64, v_ms=1, start_bin=7, bin_count=16, sig_bin=12, sig_amp=20, sig_k=0,
+        seed=29),
+]
+
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--set", choices=("base", "nc1"), default="base")
+    args = parser.parse_args()
+    jobs = JOBS_NC1 if args.set == "nc1" else JOBS
     det = model.DetModel(LANES, CODE_CHIPS)
     with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
-        fj.write(f"{len(JOBS)}\n")
-        for j in JOBS:
+        fj.write(f"{len(jobs)}\n")
+        for j in jobs:
             _, full, half = model.make_partials(j["sig_bin"], j["sig_amp"], j["sig_k"], j["seed"], 2 * CODE_CHIPS)
             values = [j[f] for f in FIELDS] + full[0] + full[1] + half[0] + half[1]
             fj.write(" ".join(str(v) for v in values) + "\n")

@@ -184,12 +184,14 @@ module tb_gnl_det;
     end
   end
 
-  // Stand-in correlator: one queued pass, then the millisecond stream
-  acq_pass_t queue_pass;
-  logic      queue_full = 1'b0;
+  // Stand-in correlator: one or two queued passes (+PASS_QUEUE), then the millisecond stream.
+  // With two it holds as many passes as gnl_acq, at the FFT's full rate.
+  acq_pass_t queue_r[2];
+  int        queued = 0;
+  int        queue_depth = 1;
   int        search_pass = 0;
 
-  assign pass_ready = !queue_full && rst_n;
+  assign pass_ready = rst_n && queued < queue_depth;
 
   logic take_pass = 1'b0;
   logic inject_parity = 1'b0;
@@ -201,14 +203,22 @@ module tb_gnl_det;
 
   always @(posedge clk) begin
     if (pass_valid && pass_ready) begin
-      queue_pass <= pass;
       $fwrite(fout, "pass %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms);
     end
   end
 
   always @(posedge clk) begin
-    if (acq_abort || take_pass) queue_full <= 1'b0;
-    else if (pass_valid && pass_ready) queue_full <= 1'b1;
+    int count;
+    count = queued;
+    if (take_pass) begin
+      queue_r[0] <= queue_r[1];
+      count--;
+    end
+    if (pass_valid && pass_ready) begin
+      queue_r[count] <= pass;
+      count++;
+    end
+    queued <= acq_abort ? 0 : count;
   end
 
   initial begin
@@ -216,8 +226,8 @@ module tb_gnl_det;
       acq_pass_t p;
       logic aborted;
       @(posedge clk);
-      if (queue_full && !acq_abort) begin
-        p = queue_pass;
+      if (queued != 0 && !acq_abort) begin
+        p = queue_r[0];
         take_pass <= 1'b1;
         aborted = 1'b0;
         @(posedge clk);
@@ -285,6 +295,8 @@ module tb_gnl_det;
   initial begin
     int fin;
     int code;
+    if (!$value$plusargs("PASS_QUEUE=%d", queue_depth)) queue_depth = 1;
+    if (queue_depth < 1 || queue_depth > 2) $fatal(1, "PASS_QUEUE must be 1 or 2");
     fin = $fopen("det_jobs.txt", "r");
     if (fin == 0) $fatal(1, "det_jobs.txt missing");
     fout = $fopen("det_out.txt", "w");
