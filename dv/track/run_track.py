@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Runs the tracking streams in parallel and holds the pooled figures to the target."""
+
+import argparse
+import concurrent.futures
+import json
+import math
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+import track_float
+import track_signal as sig
+
+RMS_LIMIT = 0.05
+JITTER_FACTOR = 1.5
+SLIP_CYCLES = 0.5
+SIM_TIMEOUT = 3600
+SAMPLES_PER_MS = 4092
+T_COHERENT = 1e-3
+
+
+def workers():
+    return max(1, min(3, int(os.environ.get("TRACK_JOBS", "3"))))
+
+
+def run_stream(stream):
+    log = pathlib.Path(f"stream_{stream:02d}.log")
+    begin = time.time()
+    with open(log, "w") as out:
+        rc = subprocess.run(["obj/sim", f"+STREAM={stream}",
+                             f"+verilator+coverage+file+coverage_stream{stream}.dat"],
+                            stdout=out, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT).returncode
+    text = log.read_text()
+    if rc != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
+        raise RuntimeError(f"stream {stream} failed (exit {rc}), see {log}")
+    return time.time() - begin
+
+
+def textbook_jitter(truth):
+    """Noncoherent early-minus-late power DLL jitter in chips, wide front end."""
+    cn0 = 10 ** (truth["cn0"] / 10)
+    spacing = (truth["taps"][4] - truth["taps"][2]) / 256
+    bandwidth = truth["loop"]["dll_k1"] * SAMPLES_PER_MS / (2**28 * T_COHERENT)
+    squaring = 1 + 2 / (T_COHERENT * cn0 * (2 - spacing))
+    return math.sqrt(bandwidth / (2 * cn0) * spacing * squaring), spacing, bandwidth
+
+
+def read_output(stream):
+    meas, stat, corr = {}, {}, {}
+    for line in open(f"stream_{stream:02d}.out"):
+        f = line.split()
+        if f[0] == "M":
+            meas.setdefault(int(f[2]), []).append([int(v) for v in f[1:]])
+        elif f[0] == "S":
+            stat[int(f[1])] = [int(v) for v in f[2:]]
+        elif f[0] == "C":
+            corr.setdefault(int(f[1]), []).append([int(v) for v in f[2:]])
+    return meas, stat, corr
+
+
+def analyse(truth, rows, status, corrs):
+    traj = sig.Trajectory(truth["start_sc"], truth["doppler"], truth["ramp"], truth["carrier0"], truth["code0"])
+    end_sc = truth["start_sc"] + truth["ms"] * sig.MS_PAIRS * sig.PAIR_SC
+    rows = np.array([r for r in rows if truth["start_sc"] < r[0] <= end_sc], dtype=np.float64)
+    if len(rows) < truth["ms"]:
+        raise SystemExit(f"stream {truth['stream']} channel {truth['ch']}: {len(rows)} epochs "
+                         f"of {truth['ms']}")
+
+    # Columns: sc ch gen band code_chip code_frac carr_phase carr_cycles carr_rate code_rate ms_count
+    t = rows[:, 0] / sig.SC_PER_SAMPLE / sig.TRACK_RATE
+    code = rows[:, 4] + rows[:, 5] / 2**32
+    code_err = np.mod(code - np.mod(traj.code(t), sig.CA_CHIPS) + sig.CA_CHIPS / 2, sig.CA_CHIPS) - sig.CA_CHIPS / 2
+    carrier = rows[:, 7] + rows[:, 6] / 2**32
+    carr_err = carrier - traj.carrier(t + 0.5 / sig.TRACK_RATE)
+    offset = round(carr_err[0])
+    carr_dev = np.abs(carr_err - offset)
+    dopp_err = rows[:, 8] / 2**32 * sig.TRACK_RATE - traj.doppler_at(t)
+    locked = [c[4] for c in corrs if truth["start_sc"] < c[1] <= end_sc and not c[3]]
+    return dict(code_err=code_err, carr_dev=carr_dev, offset=offset, slip=bool(np.max(carr_dev) >= SLIP_CYCLES),
+                dopp_rms=float(np.sqrt(np.mean(dopp_err**2))), status=status,
+                locked=float(np.mean(locked)) if locked else 0.0)
+
+
+def target_figures(truths, results):
+    """The tracking target, on runs started at the true phases."""
+    print("stream ch prn  doppler  ramp  epochs  code_rms  code_mean  code_max  carr_max  slip  "
+          "dopp_rms  locked  cn0  slips")
+    for truth, r in zip(truths, results):
+        s = r["status"] or [0] * 7
+        print(f"{truth['stream']:6d} {truth['ch']:2d} {truth['prn']:3d} {truth['doppler']:8.1f} "
+              f"{truth['ramp']:5.0f} {len(r['code_err']):7d} {np.sqrt(np.mean(r['code_err']**2)):9.4f} "
+              f"{np.mean(r['code_err']):10.4f} {np.max(np.abs(r['code_err'])):9.4f} "
+              f"{np.max(r['carr_dev']):9.3f} {'yes' if r['slip'] else 'no':>5s} {r['dopp_rms']:9.2f} "
+              f"{r['locked']:7.2f} {s[3] / 256:4.1f} {s[4]:6d}")
+
+    errors = np.concatenate([r["code_err"] for r in results])
+    rms = float(np.sqrt(np.mean(errors**2)))
+    sigma, spacing, bandwidth = textbook_jitter(truths[0])
+    slips = sum(r["slip"] for r in results)
+    ok_slip = slips == 0
+    ok_rms = rms <= RMS_LIMIT
+    ok_jitter = rms <= JITTER_FACTOR * sigma
+    model_slips, model_errors = track_float.predict(truths[0]["loop"], spacing, truths[0]["cn0"], truths[0]["ms"],
+                                                    abs(truths[0]["ramp"]))
+    print(f"floating-point loop model, {len(model_slips)} runs: {100 * np.mean(model_slips):.1f}% of runs slip, "
+          f"RMS code error {np.sqrt(np.mean(model_errors**2)):.4f} chip")
+    print(f"textbook DLL jitter: Bn {bandwidth:.3f} Hz (dll_k1 {truths[0]['loop']['dll_k1']}), "
+          f"E-L spacing {spacing:.2f} chip, T 1 ms, C/N0 {truths[0]['cn0']:.0f} dB-Hz: {sigma:.4f} chip")
+    print(f"{len(results)} runs of {truths[0]['ms']} ms, {len(errors)} epochs: "
+          f"cycle slips {slips} (target 0): {'pass' if ok_slip else 'MISS'}; "
+          f"RMS code error {rms:.4f} chip (target <= {RMS_LIMIT}): {'pass' if ok_rms else 'MISS'}; "
+          f"{rms / sigma:.2f} x textbook (target <= {JITTER_FACTOR}): {'pass' if ok_jitter else 'MISS'}")
+    return ok_slip and ok_rms and ok_jitter
+
+
+def pullin_figures(truths, results):
+    """A first-order DLL started off the code phase must bring the error down."""
+    ok = True
+    _, spacing, _ = textbook_jitter(truths[0])
+    for truth, r in zip(truths, results):
+        first = r["code_err"][0]
+        last = float(np.mean(r["code_err"][-5:]))
+        _, model = track_float.predict(truth["loop"], spacing, truth["cn0"], truth["ms"], abs(truth["ramp"]),
+                                       runs=200, seed=truth["ch"], code_start=-truth["code_offset"])
+        expected = -float(np.mean(model[-5:]))
+        shrinks = abs(last) < abs(first)
+        ok &= shrinks
+        print(f"stream {truth['stream']} ch {truth['ch']}: replica minus truth {first:+.3f} chip after 1 ms, "
+              f"{last:+.3f} after {truth['ms']} ms (floating-point model {expected:+.3f}): "
+              f"{'pass' if shrinks else 'MISS'}")
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--pullin", action="store_true", help="check code pull-in instead of the target")
+    parser.add_argument("--reuse", action="store_true", help="analyse the outputs already present")
+    args = parser.parse_args()
+    truths = json.load(open("truth.json"))
+    streams = sorted({t["stream"] for t in truths})
+
+    if not args.reuse:
+        begin = time.time()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers()) as pool:
+            times = list(pool.map(run_stream, streams))
+        print(f"{len(streams)} streams ran in {time.time() - begin:.0f} s wall, the longest "
+              f"{max(times):.0f} s, {workers()} at a time")
+
+    outputs = {s: read_output(s) for s in streams}
+    results = []
+    for truth in truths:
+        meas, stat, corr = outputs[truth["stream"]]
+        results.append(analyse(truth, meas.get(truth["ch"], []), stat.get(truth["ch"]), corr.get(truth["ch"], [])))
+        if results[-1]["offset"] != 0:
+            print(f"stream {truth['stream']} ch {truth['ch']}: carr_cycles is {results[-1]['offset']} cycles "
+                  f"off the committed phase at the first epoch")
+    ok = pullin_figures(truths, results) if args.pullin else target_figures(truths, results)
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

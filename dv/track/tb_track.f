@@ -1,0 +1,2 @@
+-F ../../rtl/gnl.f
+tb_track.sv
