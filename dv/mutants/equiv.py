@@ -30,8 +30,9 @@ def main():
     work.mkdir(parents=True)
 
     text = source.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    assert text[number].strip() == row["old"], "line no longer matches the table"
+    matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+    assert matches, "the line is gone from the file"
+    number = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
     indent = text[number][: len(text[number]) - len(text[number].lstrip())]
     text[number] = indent + row["new"] + "\n"
     mutant = work / source.name

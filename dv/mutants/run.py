@@ -31,6 +31,15 @@ def load_rows():
     return rows
 
 
+def locate(text, row):
+    """Find the drawn line, following it if edits above it moved it."""
+    number = int(row["line"]) - 1
+    matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda i: abs(i - number))
+
+
 def run_mutant(row, build):
     work = build / row["id"]
     if work.exists():
@@ -38,9 +47,9 @@ def run_mutant(row, build):
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     target = work / row["file"]
     text = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(text) or text[number].strip() != row["old"]:
-        return row["id"], "stale", "line no longer matches the table"
+    number = locate(text, row)
+    if number is None:
+        return row["id"], "stale", "the line is gone from the file"
     indent = text[number][: len(text[number]) - len(text[number].lstrip())]
     text[number] = indent + row["new"] + "\n"
     target.write_text("".join(text))
