@@ -67,8 +67,20 @@ fields used are:
      - Centre frequency of the job, in cycles per sample x 2^32 (signed).
    * - last_pass
      - Enables the lane mask of the job's last pass.
+   * - resume
+     - The descriptor continues a pass begun by an earlier one, so its first
+       millisecond does not raise ``o_ct_first_ms``.
+   * - more_segments
+     - The pass goes on in a later descriptor, so its last millisecond does
+       not raise ``o_ct_last_ms``.
 
-The pass number is not used by gnl_acq. Passes are read ahead, so the snapshot
+A search pass longer than the snapshot reaches us as several descriptors
+(segments), each read from a fresh capture. To gnl_acq every segment is an
+ordinary pass with its own slot, replica preload and ``o_pass_done``. The two
+flags only change the first and last millisecond marks on the stream, so
+gnl_dfft keeps adding into the same NC cells across the segments. A
+descriptor with both flags clear is a whole pass. The pass number is not used
+by gnl_acq. Passes are read ahead, so the snapshot
 reads of the next pass start while the current pass is still in the lanes.
 
 Rotation
@@ -79,7 +91,8 @@ and I, Q be the levels of sample n. The NCO phase is
 
   phase(n) = (n x centre_rate) mod 2^32
 
-so it is 0 at the first sample of every pass. With p = phase(n) >> 27 (the top
+so it is 0 at the first sample of every pass, and of every segment too. The
+segments are added non-coherently, so this restart costs nothing. With p = phase(n) >> 27 (the top
 five bits) and the table
 
   T[p] = floor(24 x cos(2 pi (p + 0.5) / 32) + 0.5),   p = 0 to 31
@@ -94,7 +107,7 @@ sample is the sample times exp(-j 2 pi phase / 2^32):
 
 that is, rounded half up after a shift by 5. A blanked sample has
 r_I = r_Q = 0, and its phase still advances. Over every level and table entry
-|r_I| and |r_Q| never exceed 7, so a sum of 66 samples stays within
+the magnitudes of r_I and r_Q never exceed 7, so a sum of 66 samples stays within
 66 x 7 = 462 and fits the 10-bit two's complement partial (PART_W) without
 saturation. The amplitude 24 over 32 keeps the rotated sample near the input
 scale while leaving this margin.
@@ -160,9 +173,11 @@ to 63 are zero.
    * - o_ct_lane
      - Lane number k.
    * - o_ct_first_ms
-     - The millisecond is the first of its pass.
+     - The millisecond is the first of its pass (never set when resume is
+       set).
    * - o_ct_last_ms
-     - The millisecond is the last of its pass.
+     - The millisecond is the last of its pass (never set when
+       more_segments is set).
    * - o_ct_lane_mask
      - last_pass is set and start_bin + k >= M (without the wrap), so the lane
        repeats a bin that an earlier pass covered. At C = 1,023 and 128 lanes
@@ -171,7 +186,9 @@ to 63 are zero.
 
 A millisecond is streamed once its last partial has been fully drained, and
 streams follow each other without a gap. ``o_pass_done`` is high for one cycle,
-one cycle after the last valid cycle of a pass's last millisecond.
+one cycle after the last valid cycle of a pass's last millisecond. It comes
+for every descriptor, whatever its flags, because job control uses it to know
+that the snapshot is free for the next capture.
 
 Timing
 ------
@@ -244,3 +261,8 @@ and all four points) with a NumPy model written from this page.
    * - acq_l4_c31
      - 4 lanes and a 31-chip code, all 16 passes, with the mask on the last.
        Checks 64 cycles per millisecond.
+   * - acq_l8_segments
+     - 8 lanes, a pass in three segments (3, 2 and 1 ms) and a masked last
+       pass in two, back to back, then a whole pass. Checks the first and
+       last millisecond marks of every segment and 2,046 cycles per
+       millisecond.

@@ -42,7 +42,8 @@ bin_count is 0). Pass p has
 
 - start_bin = (start_bin + p x NUM_LANES) mod 2 CODE_CHIPS,
 - nc_ms = the job's nc_ms, snap_ms = 0, the job's centre_rate,
-- last_pass set only on the last pass, and pass = p.
+- last_pass set only on the last pass, and pass = p,
+- resume and more_segments clear (unless the pass is split, see below).
 
 Passes are offered as soon as gnl_acq takes them (it holds two), so they run
 back to back. When ``o_fl_valid`` has come for every pass (the last
@@ -58,6 +59,41 @@ gnl_acq frees the slot for pass p + 4, and that pass is offered this much
 later. The correlator does not notice, because pass p + 3 is already loaded
 and pass p + 4 still has most of a millisecond to preload. A 128-lane search
 at NC = 1 takes 2,048 cycles per pass, the FFT's own rate.
+
+Passes longer than the snapshot
+-------------------------------
+
+The snapshot holds 20 ms, so when nc_ms is above 20 we split every search pass
+into segments of 20 ms and a last segment of the remainder, and read each
+segment from a capture of its own. NC = 24 gives 20 + 4, and NC = 64 gives
+20 + 20 + 20 + 4. Segment s of pass p has the pass's start_bin, last_pass and
+pass number, snap_ms = 0, its own length as nc_ms, and
+
+- resume set for s > 0, so gnl_acq does not mark its first millisecond as the
+  first of the pass,
+- more_segments set on every segment but the last, so gnl_acq does not mark
+  its last millisecond as the last of the pass.
+
+Segment 0 of pass 0 is read from the dwell's capture (the one taken at the
+start of the job, or the snapshot already held). Every later segment,
+including segment 0 of each later pass, waits until ``i_pass_done`` has come
+for all segments issued, then takes a capture and is issued once it has
+completed. The order is therefore segment, capture, segment, capture and so
+on, for example 32 segments and 31 captures in a 16-pass search at NC = 24. A
+capture that aborts ends the job as ACQ_ABORT_RESTART.
+
+gnl_dfft adds the segments into the same NC cells, so the floor, the
+evaluation and the peak list see one pass of nc_ms milliseconds. Only
+segment 0 enters the evaluation queue, and ``i_fl_valid`` comes once per pass.
+Because nc_ms + A x V is then above 20, every peak's verification starts on a
+capture of its own, as described under Verification.
+
+Each pass keeps the SC of the capture its segment 0 was read from, and each
+listed peak keeps that of its pass. Drift correction starts from it. With
+nc_ms up to 20 every pass of a dwell is read from the dwell's capture, so all
+peaks share its SC. Note that every segment after the first costs a capture of
+20 ms of samples, so a full search at NC = 24 takes well over half a second
+and is meant for weak signals only.
 
 Floor and threshold
 -------------------
@@ -97,8 +133,8 @@ p x NUM_LANES + lane >= bin_count. For every unmasked lane we
   bin k, and offer it to the peak list. With ``search_thresh_en`` set only a
   candidate above R is offered.
 
-The peak list has four slots, each holding bin, Doppler, value, and the floor
-and threshold of its pass. It is cleared at the start of every dwell. A
+The peak list has four slots, each holding bin, Doppler, value, and the floor,
+threshold and capture SC of its pass. It is cleared at the start of every dwell. A
 candidate is near a listed peak when their code bins differ by 0 or 1,
 circularly over 2 CODE_CHIPS bins (bins 2,045 and 0 are neighbours), whatever
 the Doppler bins. Then:
@@ -143,16 +179,16 @@ Drift correction
 
 The signal's code phase moves with its Doppler, by the carrier Doppler / 1540
 chips per second, or 2 bins per chip. Before each test and before a
-hand-off we move the peak's bin by the time elapsed since the dwell's capture,
-whose SC every listed peak shares. With d the peak's Doppler bin (k as a signed
-6-bit number), centre_rate the job's rate, SC_now the latest capture's SC,
-SC_dwell the dwell's capture SC and ms the test's snap_ms (0 for the hand-off):
+hand-off we move the peak's bin by the time elapsed since the capture its pass
+was read from. With d the peak's Doppler bin (k as a signed 6-bit number),
+centre_rate the job's rate, SC_now the latest capture's SC, SC_peak the
+capture SC kept with the peak and ms the test's snap_ms (0 for the hand-off):
 
   F = centre_rate + d x 1,016,800 (cycles per acquisition sample x 2^32)
 
   G = (F x 43,535) >> 16 (bins per millisecond x 2^30)
 
-  D = min(max(SC_now - SC_dwell, 0), 2^40 - 1)
+  D = min(max(SC_now - SC_peak, 0), 2^40 - 1)
 
   E = min(((D x 1,679,380) >> 36) + ms, 2^24 - 1) (milliseconds)
 
@@ -195,7 +231,8 @@ then has handoff = 1, and gnl_time holds it until the channel confirms.
    * - handoff
      - A hand-off was sent.
    * - capture_sc
-     - SC of the last dwell's capture.
+     - SC of the last dwell's capture (the one segment 0 of pass 0 was read
+       from).
    * - peaks
      - The four slots of the last dwell (bin, Doppler, value), zero when
        empty.
@@ -258,8 +295,15 @@ Verification
        across the bin wrap with three 1 ms tests and a hand-off, two weak
        peaks of five 1 ms tests each (ten tests, recorded as 2), NC = 1 with
        a masked last pass and a re-dwell, NC = 2 with the search threshold,
-       and NC = 64 with a capture for the verification. Compared with
-       ``det_model.py`` like det_model_jobs.
+       and NC = 64 in segments of 20, 20, 20 and 4 ms with a capture for the
+       verification. Compared with ``det_model.py`` like det_model_jobs.
+   * - det_model_segments
+     - The same bench with two passes held. Three segmented searches: NC = 24
+       over three passes across the bin wrap with the signal in the last pass,
+       verified and handed off. NC = 40 with a fast drift, so the two peaks'
+       own capture SCs set their test windows, and a re-dwell. NC = 21 with a
+       masked last pass and the search threshold. Every segment's flags are
+       compared too.
    * - acqh_l128_full
      - gnl_code, gnl_acq, gnl_dfft and gnl_det at 128 lanes, full-range 10 ms
        search of a simulated C/A PRN at 47 dB-Hz. Checks the peak against the
@@ -277,3 +321,9 @@ Verification
    * - acqh_l8_nc1
      - A search of 16 passes at NC = 1 with 1 ms tests, bit for bit and
        checked for detection.
+   * - acqh_l8_nc24
+     - Two passes at NC = 24, each of two segments (20 + 4 ms) on their own
+       captures of five different snapshots, then 3 ms tests on a further
+       capture, bit for bit and checked for detection. The signal has no
+       Doppler bin, so the test window stays on the true bin although the
+       harness does not move the code phase between captures.

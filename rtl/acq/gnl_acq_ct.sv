@@ -23,6 +23,7 @@ module gnl_acq_ct
     input  logic                i_fill_buf,
     input  logic                i_fill_first_ms,
     input  logic                i_fill_last_ms,
+    input  logic                i_fill_final_ms,
     input  logic                i_fill_last_pass,
     input  logic  [  BIN_W-1:0] i_fill_start_bin,
     output logic  [        1:0] o_fill_ok,
@@ -56,6 +57,7 @@ module gnl_acq_ct
   logic [      1:0]            full_r;
   logic [      1:0]            tag_first_r;
   logic [      1:0]            tag_last_r;
+  logic [      1:0]            tag_final_r;
   logic [      1:0]            tag_last_pass_r;
   logic [      1:0][BIN_W-1:0] tag_start_bin_r;
 
@@ -66,6 +68,7 @@ module gnl_acq_ct
   logic [CNT_W-1:0]            stream_cnt_r;
   logic                        stream_first_r;
   logic                        stream_last_r;
+  logic                        stream_final_r;
   logic                        stream_last_pass_r;
   logic [BIN_W-1:0]            stream_start_bin_r;
   logic                        stream_end;
@@ -101,6 +104,7 @@ module gnl_acq_ct
     if (i_fill_start) begin
       tag_first_r[i_fill_buf]     <= i_fill_first_ms;
       tag_last_r[i_fill_buf]      <= i_fill_last_ms;
+      tag_final_r[i_fill_buf]     <= i_fill_final_ms;
       tag_last_pass_r[i_fill_buf] <= i_fill_last_pass;
       tag_start_bin_r[i_fill_buf] <= i_fill_start_bin;
     end
@@ -129,6 +133,7 @@ module gnl_acq_ct
       stream_buf_r       <= next_buf_r;
       stream_first_r     <= tag_first_r[next_buf_r];
       stream_last_r      <= tag_last_r[next_buf_r];
+      stream_final_r     <= tag_final_r[next_buf_r];
       stream_last_pass_r <= tag_last_pass_r[next_buf_r];
       stream_start_bin_r <= tag_start_bin_r[next_buf_r];
     end
@@ -175,7 +180,7 @@ module gnl_acq_ct
   logic [       3:0] a_beat_r;
   logic              a_buf_r;
   logic              a_first_r;
-  logic              a_last_r;
+  logic              a_final_r;
   logic              a_mask_r;
   logic              a_pass_end_r;
   logic              b_pass_end_r;
@@ -202,13 +207,13 @@ module gnl_acq_ct
     a_beat_r       <= stream_beat;
     a_buf_r        <= stream_buf_r;
     a_first_r      <= stream_first_r;
-    a_last_r       <= stream_last_r;
+    a_final_r      <= stream_final_r;
     a_mask_r       <= stream_last_pass_r && (32'(lane_bin) >= MS_SAMPLES);
     a_pass_end_r   <= stream_end && stream_last_r;
 
     o_ct_lane      <= a_lane_r;
     o_ct_first_ms  <= a_first_r;
-    o_ct_last_ms   <= a_last_r;
+    o_ct_last_ms   <= a_final_r;
     o_ct_lane_mask <= a_mask_r;
     for (int point = 0; point < FFT_PAR; point++) begin
       if (a_beat_r[3] || ((a_beat_r == 4'd7) && (point == 3))) begin

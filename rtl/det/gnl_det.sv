@@ -70,11 +70,12 @@ module gnl_det
     ST_ABORT
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CAP_TO_RESULT,
     CAP_TO_LOAD,
     CAP_TO_SEARCH,
-    CAP_TO_TEST
+    CAP_TO_TEST,
+    CAP_TO_SEGMENT
   } cap_next_e;
 
   state_e                                state_r;
@@ -100,6 +101,13 @@ module gnl_det
   logic        [    BIN_W-1:0]           next_start_r;
   logic        [    BIN_W-1:0]           offset_r;
   logic                                  pass_fire;
+
+  // Segments of a search pass longer than the snapshot
+  logic        [   PASS_W-1:0]           search_pass_r;
+  logic        [          6:0]           segment_ms_r;
+  logic                                  segment_capture_r;
+  logic        [          6:0]           segment_left;
+  logic                                  segment_more;
 
   // Verification
   logic        [MAX_PEAKS-1:0]           tried_r;
@@ -132,6 +140,7 @@ module gnl_det
   logic        [MAX_PEAKS-1:0]           peak_valid;
   logic        [MAX_PEAKS-1:0][NC_W-1:0] peak_floor;
   logic        [MAX_PEAKS-1:0][NC_W-1:0] peak_thresh;
+  logic        [MAX_PEAKS-1:0][SC_W-1:0] peak_sc;
   logic        [         31:0]           crossings;
   logic                                  ev_saturated;
   logic                                  eval_idle;
@@ -151,6 +160,7 @@ module gnl_det
       .i_pd_offset       (offset_r),
       .i_pd_start        (pd_start),
       .i_pd_k            (peaks[pick_r].dopp),
+      .i_pd_sc           (cap_sc_r),
       .o_pd_room         (pd_room),
       .i_fl_valid        (i_fl_valid),
       .i_fl_sum          (i_fl_sum),
@@ -168,6 +178,7 @@ module gnl_det
       .o_peak_valid      (peak_valid),
       .o_peak_floor      (peak_floor),
       .o_peak_thresh     (peak_thresh),
+      .o_peak_sc         (peak_sc),
       .o_crossings       (crossings),
       .o_saturated       (ev_saturated),
       .o_idle            (eval_idle)
@@ -190,7 +201,7 @@ module gnl_det
       .i_dopp       (peaks[pick_r].dopp),
       .i_centre_rate(job_r.job.centre_rate),
       .i_sc_now     (cap_sc_r),
-      .i_sc_ref     (dwell_sc_r),
+      .i_sc_ref     (peak_sc[pick_r]),
       .i_ms         (drift_ms_r),
       .o_done       (drift_done),
       .o_bin        (drift_bin)
@@ -204,6 +215,8 @@ module gnl_det
   assign pass_count = PASS_W'((job_r.job.bin_count + BIN_W'(NUM_LANES - 1)) >> LANE_W);
   assign search_plus_verify = 8'(job_r.job.nc_ms) + 8'(job_r.job.a_tests) * 8'(job_r.job.v_ms);
   assign verify_in_snapshot = search_plus_verify <= 8'(SNAP_MS);
+  assign segment_left = job_r.job.nc_ms - segment_ms_r;
+  assign segment_more = segment_left > 7'(SNAP_MS);
 
   // Window that centres a bin on the middle lane
   function automatic logic [BIN_W-1:0] window_start(input logic [BIN_W-1:0] bin);
@@ -225,12 +238,17 @@ module gnl_det
     o_pass.nc_ms       = job_r.job.nc_ms;
     o_pass.centre_rate = job_r.job.centre_rate;
     o_pass.pass        = PASS_W'(issued_r);
-    if (state_r == ST_SEARCH && issued_r < passes_r && !eval_clear && pd_room) begin
-      o_pass_valid     = 1'b1;
-      o_pass.start_bin = next_start_r;
-      o_pass.snap_ms   = '0;
-      o_pass.last_pass = issued_r == passes_r - PASS_W'(1);
-      pd_push          = pass_fire;
+    if (state_r == ST_SEARCH && search_pass_r < passes_r && !eval_clear && !segment_capture_r
+        && (pd_room || segment_ms_r != '0)) begin
+      o_pass_valid         = 1'b1;
+      o_pass.start_bin     = next_start_r;
+      o_pass.nc_ms         = segment_more ? 7'(SNAP_MS) : segment_left;
+      o_pass.snap_ms       = '0;
+      o_pass.last_pass     = search_pass_r == passes_r - PASS_W'(1);
+      o_pass.pass          = search_pass_r;
+      o_pass.resume        = segment_ms_r != '0;
+      o_pass.more_segments = segment_more;
+      pd_push              = pass_fire && segment_ms_r == '0;
     end else if (state_r == ST_VER_ISSUE && pd_room) begin
       o_pass_valid     = 1'b1;
       pd_start         = window_start(test_bin_r);
@@ -254,48 +272,51 @@ module gnl_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= ST_IDLE;
-      drift_ret_r    <= ST_IDLE;
-      cap_next_r     <= CAP_TO_RESULT;
-      job_r          <= '0;
-      snap_valid_r   <= 1'b0;
-      cap_sc_r       <= '0;
-      dwell_sc_r     <= '0;
-      cycles_r       <= '0;
-      attempt_r      <= '0;
-      status_r       <= ACQ_NOT_FOUND;
-      flush_sent_r   <= 1'b0;
-      passes_r       <= '0;
-      issued_r       <= '0;
-      done_r         <= '0;
-      accumulated_r  <= '0;
-      evaluated_r    <= '0;
-      next_start_r   <= '0;
-      offset_r       <= '0;
-      tried_r        <= '0;
-      pick_r         <= '0;
-      scan_r         <= '0;
-      pick_found_r   <= 1'b0;
-      test_r         <= '0;
-      ms_r           <= '0;
-      peak_pass_r    <= '0;
-      tests_run_r    <= '0;
-      tests_passed_r <= '0;
-      peaks_done_r   <= '0;
-      test_bin_r     <= '0;
-      best_taken_r   <= 1'b0;
-      best_floor_r   <= '0;
-      best_thresh_r  <= '0;
-      saturated_r    <= 1'b0;
-      verified_r     <= 1'b0;
-      drift_ms_r     <= '0;
-      drift_start_r  <= 1'b0;
-      drift_bin_r    <= '0;
-      o_cap_start    <= 1'b0;
-      o_load_valid   <= 1'b0;
-      o_acq_abort    <= 1'b0;
-      o_flush        <= 1'b0;
-      eval_clear     <= 1'b0;
+      state_r           <= ST_IDLE;
+      drift_ret_r       <= ST_IDLE;
+      cap_next_r        <= CAP_TO_RESULT;
+      job_r             <= '0;
+      snap_valid_r      <= 1'b0;
+      cap_sc_r          <= '0;
+      dwell_sc_r        <= '0;
+      cycles_r          <= '0;
+      attempt_r         <= '0;
+      status_r          <= ACQ_NOT_FOUND;
+      flush_sent_r      <= 1'b0;
+      passes_r          <= '0;
+      issued_r          <= '0;
+      done_r            <= '0;
+      accumulated_r     <= '0;
+      evaluated_r       <= '0;
+      next_start_r      <= '0;
+      offset_r          <= '0;
+      search_pass_r     <= '0;
+      segment_ms_r      <= '0;
+      segment_capture_r <= 1'b0;
+      tried_r           <= '0;
+      pick_r            <= '0;
+      scan_r            <= '0;
+      pick_found_r      <= 1'b0;
+      test_r            <= '0;
+      ms_r              <= '0;
+      peak_pass_r       <= '0;
+      tests_run_r       <= '0;
+      tests_passed_r    <= '0;
+      peaks_done_r      <= '0;
+      test_bin_r        <= '0;
+      best_taken_r      <= 1'b0;
+      best_floor_r      <= '0;
+      best_thresh_r     <= '0;
+      saturated_r       <= 1'b0;
+      verified_r        <= 1'b0;
+      drift_ms_r        <= '0;
+      drift_start_r     <= 1'b0;
+      drift_bin_r       <= '0;
+      o_cap_start       <= 1'b0;
+      o_load_valid      <= 1'b0;
+      o_acq_abort       <= 1'b0;
+      o_flush           <= 1'b0;
+      eval_clear        <= 1'b0;
     end else begin
       o_cap_start   <= 1'b0;
       o_load_valid  <= 1'b0;
@@ -311,11 +332,17 @@ module gnl_det
       // Pass counters
       if (pass_fire) begin
         issued_r <= issued_r + PASS_W'(1);
-        if (state_r == ST_SEARCH) begin
+        if (state_r == ST_SEARCH && segment_more) begin
+          segment_ms_r      <= segment_ms_r + 7'(SNAP_MS);
+          segment_capture_r <= 1'b1;
+        end else if (state_r == ST_SEARCH) begin
           next_start_r <= (32'(next_start_r) + NUM_LANES >= CODE_BINS)
                           ? BIN_W'(32'(next_start_r) + NUM_LANES - CODE_BINS)
                           : next_start_r + BIN_W'(NUM_LANES);
           offset_r <= offset_r + BIN_W'(NUM_LANES);
+          search_pass_r <= search_pass_r + PASS_W'(1);
+          segment_ms_r <= '0;
+          segment_capture_r <= segment_ms_r != '0 && search_pass_r + PASS_W'(1) < passes_r;
         end else begin
           test_r <= test_r + 3'd1;
           ms_r   <= ms_r + job_r.job.v_ms;
@@ -392,38 +419,47 @@ module gnl_det
                 dwell_sc_r <= i_cap_sc;
                 state_r    <= ST_SEARCH;
               end
+              CAP_TO_SEGMENT: begin
+                state_r <= ST_SEARCH;
+              end
               default: begin
                 ms_r    <= '0;
                 state_r <= ST_VER_TEST;
               end
             endcase
             if (cap_next_r == CAP_TO_LOAD || cap_next_r == CAP_TO_SEARCH) begin
-              passes_r      <= pass_count;
-              issued_r      <= '0;
-              done_r        <= '0;
-              accumulated_r <= '0;
-              evaluated_r   <= '0;
-              next_start_r  <= job_r.job.start_bin;
-              offset_r      <= '0;
-              flush_sent_r  <= 1'b0;
-              tried_r       <= '0;
-              eval_clear    <= 1'b1;
+              passes_r          <= pass_count;
+              issued_r          <= '0;
+              done_r            <= '0;
+              accumulated_r     <= '0;
+              evaluated_r       <= '0;
+              next_start_r      <= job_r.job.start_bin;
+              offset_r          <= '0;
+              search_pass_r     <= '0;
+              segment_ms_r      <= '0;
+              segment_capture_r <= 1'b0;
+              flush_sent_r      <= 1'b0;
+              tried_r           <= '0;
+              eval_clear        <= 1'b1;
             end
           end
         end
 
         ST_LOAD: begin
-          o_load_valid  <= 1'b1;
-          passes_r      <= pass_count;
-          issued_r      <= '0;
-          done_r        <= '0;
-          accumulated_r <= '0;
-          evaluated_r   <= '0;
-          next_start_r  <= job_r.job.start_bin;
-          offset_r      <= '0;
-          flush_sent_r  <= 1'b0;
-          tried_r       <= '0;
-          state_r       <= ST_LOAD_WAIT;
+          o_load_valid      <= 1'b1;
+          passes_r          <= pass_count;
+          issued_r          <= '0;
+          done_r            <= '0;
+          accumulated_r     <= '0;
+          evaluated_r       <= '0;
+          next_start_r      <= job_r.job.start_bin;
+          offset_r          <= '0;
+          search_pass_r     <= '0;
+          segment_ms_r      <= '0;
+          segment_capture_r <= 1'b0;
+          flush_sent_r      <= 1'b0;
+          tried_r           <= '0;
+          state_r           <= ST_LOAD_WAIT;
         end
 
         ST_LOAD_WAIT: begin
@@ -436,6 +472,11 @@ module gnl_det
         ST_SEARCH: begin
           if (passes_r == '0) begin
             state_r <= ST_PICK;
+          end else if (segment_capture_r) begin
+            // Capture for the next segment
+            segment_capture_r <= 1'b0;
+            cap_next_r        <= CAP_TO_SEGMENT;
+            state_r           <= ST_CAP_WAIT;
           end else if (accumulated_r == passes_r && !flush_sent_r) begin
             o_flush      <= 1'b1;
             flush_sent_r <= 1'b1;
@@ -555,7 +596,7 @@ module gnl_det
           end
         end
 
-        // Move the picked peak's bin by its code Doppler since the dwell's capture
+        // Move the picked peak's bin by its code Doppler since its pass's capture
         ST_DRIFT: begin
           if (drift_done) begin
             drift_bin_r <= drift_bin;
@@ -658,6 +699,10 @@ module gnl_det
     o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
       o_pass
   ));
+
+  a_pass_in_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pass_valid |-> 8'(o_pass.snap_ms) + 8'(o_pass.nc_ms) <= 8'(SNAP_MS));
 
   a_cap_only_between_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> done_r == issued_r);

@@ -21,6 +21,7 @@ module gnl_det_eval
     input  logic     [    BIN_W-1:0]           i_pd_offset,
     input  logic     [    BIN_W-1:0]           i_pd_start,
     input  logic     [   DOPP_W-1:0]           i_pd_k,
+    input  logic     [     SC_W-1:0]           i_pd_sc,
     output logic                               o_pd_room,
     input  logic                               i_fl_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the mean drops the six bits of the 64 cells per lane
@@ -40,6 +41,7 @@ module gnl_det_eval
     output logic     [MAX_PEAKS-1:0]           o_peak_valid,
     output logic     [MAX_PEAKS-1:0][NC_W-1:0] o_peak_floor,
     output logic     [MAX_PEAKS-1:0][NC_W-1:0] o_peak_thresh,
+    output logic     [MAX_PEAKS-1:0][SC_W-1:0] o_peak_sc,
     output logic     [         31:0]           o_crossings,
     output logic                               o_saturated,
     output logic                               o_idle
@@ -72,6 +74,7 @@ module gnl_det_eval
     logic [BIN_W-1:0]  offset;
     logic [BIN_W-1:0]  start;
     logic [DOPP_W-1:0] k;
+    logic [SC_W-1:0]   sc;
   } pd_t;
 
   pd_t  [3:0] pd_r;
@@ -91,7 +94,8 @@ module gnl_det_eval
             verify: i_pd_verify,
             offset: i_pd_offset,
             start: i_pd_start,
-            k: i_pd_k
+            k: i_pd_k,
+            sc: i_pd_sc
         };
       end
       pd_count_r <= pd_count_r + 3'(i_pd_push) - 3'(pd_pop);
@@ -271,6 +275,7 @@ module gnl_det_eval
     logic [2:0]       word;
     logic [NC_W-1:0]  floor;
     logic [NC_W-1:0]  thresh;
+    logic [SC_W-1:0]  sc;
   } word_t;
 
   word_t                                   w1_r;
@@ -299,6 +304,7 @@ module gnl_det_eval
       w1_r.word <= ev_r.word;
       w1_r.floor <= th_r[0].floor;
       w1_r.thresh <= th_r[0].thresh;
+      w1_r.sc <= pd_r[0].sc;
     end
   end
 
@@ -399,6 +405,7 @@ module gnl_det_eval
     logic [NC_W-1:0]  value;
     logic [NC_W-1:0]  floor;
     logic [NC_W-1:0]  thresh;
+    logic [SC_W-1:0]  sc;
   } cand_t;
 
   cand_t cand_r;
@@ -414,6 +421,7 @@ module gnl_det_eval
       cand_r.value <= lane_max_r;
       cand_r.floor <= w3_r.floor;
       cand_r.thresh <= w3_r.thresh;
+      cand_r.sc <= w3_r.sc;
     end
   end
 
@@ -488,11 +496,13 @@ module gnl_det_eval
       o_peak_valid  <= '0;
       o_peak_floor  <= '0;
       o_peak_thresh <= '0;
+      o_peak_sc     <= '0;
     end else if (upd_r.valid && take) begin
       o_peaks[target]       <= '{bin: upd_r.bin, dopp: $signed(upd_r.k), value: upd_r.value};
       o_peak_valid[target]  <= 1'b1;
       o_peak_floor[target]  <= upd_r.floor;
       o_peak_thresh[target] <= upd_r.thresh;
+      o_peak_sc[target]     <= upd_r.sc;
     end
   end
 

@@ -251,6 +251,8 @@ package gnl_pkg;
     logic signed [RATE_W-1:0] centre_rate;
     logic                     last_pass;
     logic [PASS_W-1:0]        pass;
+    logic                     resume;
+    logic                     more_segments;
   } acq_pass_t;
 
   // Hand-off of a verified peak to gnl_loop

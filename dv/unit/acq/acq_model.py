@@ -83,8 +83,8 @@ def pass_partials(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate):
     return out_i, out_q
 
 
-def pass_stream(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate, last_pass):
-    """Stream beats of one pass: (lane, first_ms, last_ms, mask, four (i, q) points)."""
+def pass_stream(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate, last_pass, resume=0, more_segments=0):
+    """Stream beats of one pass or segment: (lane, first_ms, last_ms, mask, four (i, q) points)."""
     ms_samples = 2 * len(code)
     out_i, out_q = pass_partials(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate)
     beats = []
@@ -99,5 +99,7 @@ def pass_stream(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate, last_pas
                         points.append((int(out_i[ms, lane, point]), int(out_q[ms, lane, point])))
                     else:
                         points.append((0, 0))
-                beats.append((lane, int(ms == 0), int(ms == nc_ms - 1), mask, points))
+                first = int(ms == 0 and not resume)
+                last = int(ms == nc_ms - 1 and not more_segments)
+                beats.append((lane, first, last, mask, points))
     return beats

@@ -47,7 +47,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--chips", type=int, default=1023)
-    parser.add_argument("--case", choices=["basic", "wide", "parity", "short"], required=True)
+    parser.add_argument("--case", choices=["basic", "wide", "parity", "short", "segments"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -67,13 +67,19 @@ def main():
     snapshot = make_snapshot(rng, code, delay, freq, 1.0, 0.02)
     rate = rate_of(freq)
 
-    # Passes: start_bin, nc_ms, snap_ms, rate, last_pass, wait_before, parity_fault
+    # Passes: start_bin, nc_ms, snap_ms, rate, last_pass, wait_before, parity_fault, and optionally
+    # resume and more_segments
     if args.case == "basic":
         passes = [(2040, 2, 3, rate, 0, 0, 0), (2040, 1, 0, rate, 1, 0, 0),
                   (0, 3, 17, rate_of(-3e-3), 0, 0, 0), (1000, 1, 5, rate_of(0.1234), 0, 0, 0)]
     elif args.case == "wide":
         passes = [(1920, 2, 0, rate, 1, 0, 0), (1990, 2, 4, rate, 0, 0, 0),
                   (0, 1, 10, rate_of(0.01), 0, 0, 0)]
+    elif args.case == "segments":
+        # a pass in three segments, then a masked last pass in two
+        passes = [(2040, 3, 0, rate, 0, 0, 0, 0, 1), (2040, 2, 5, rate, 0, 0, 0, 1, 1),
+                  (2040, 1, 19, rate, 0, 0, 0, 1, 0), (2040, 2, 9, rate, 1, 0, 0, 0, 1),
+                  (2040, 1, 14, rate, 1, 0, 0, 1, 0), (1000, 1, 3, rate, 0, 0, 0)]
     elif args.case == "parity":
         passes = [(2040, 1, 2, rate, 0, 0, 0), (8, 2, 6, rate, 0, 1, 1),
                   (2040, 2, 9, rate, 0, 1, 0)]
@@ -86,13 +92,14 @@ def main():
 
     beats = []
     fault_index = -1
-    for start, nc_ms, snap_ms, pass_rate, last, _, fault in passes:
+    passes = [p if len(p) == 9 else p + (0, 0) for p in passes]
+    for start, nc_ms, snap_ms, pass_rate, last, _, fault, resume, more in passes:
         if fault:
             fault_index = snap_ms * ms_samples + 100
             snapshot[fault_index] ^= 0x80
             continue
         beats += acq_model.pass_stream(snapshot, code, args.lanes, start, nc_ms, snap_ms,
-                                       pass_rate, last)
+                                       pass_rate, last, resume, more)
 
     # The model must put the strongest lane of the first basic pass at bin 2045
     if args.case in ("basic", "wide"):
@@ -115,8 +122,8 @@ def main():
         f.writelines(f"{c}\n" for c in code)
     with open("passes.txt", "w") as f:
         f.write(f"{len(passes)}\n")
-        for start, nc_ms, snap_ms, pass_rate, last, wait, fault in passes:
-            f.write(f"{start} {nc_ms} {snap_ms} {pass_rate:08x} {last} {wait} {fault}\n")
+        for start, nc_ms, snap_ms, pass_rate, last, wait, fault, resume, more in passes:
+            f.write(f"{start} {nc_ms} {snap_ms} {pass_rate:08x} {last} {wait} {fault} {resume} {more}\n")
 
     def part(value):
         return value & 0x3FF

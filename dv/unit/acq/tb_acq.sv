@@ -202,6 +202,8 @@ module tb_acq #(
     int last_pass;
     int wait_before;
     int fault;
+    int resume;
+    int more_segments;
 
     if (!$value$plusargs("MS_CYCLES=%d", ms_cycles_expected)) ms_cycles_expected = 0;
     snap_file   = $fopen("snap.hex", "r");
@@ -243,23 +245,27 @@ module tb_acq #(
     for (int p = 0; p < num_passes; p++) begin
       void'($fscanf(
           pass_file,
-          "%d %d %d %h %d %d %d\n",
+          "%d %d %d %h %d %d %d %d %d\n",
           start_bin,
           nc_ms,
           snap_ms,
           rate,
           last_pass,
           wait_before,
-          fault
+          fault,
+          resume,
+          more_segments
       ));
-      pass_table[p].start_bin   = BIN_W'(start_bin);
-      pass_table[p].nc_ms       = 7'(nc_ms);
-      pass_table[p].snap_ms     = 5'(snap_ms);
-      pass_table[p].centre_rate = rate;
-      pass_table[p].last_pass   = last_pass[0];
-      pass_table[p].pass        = PASS_W'(p);
-      pass_wait[p]              = wait_before[0];
-      pass_fault[p]             = fault[0];
+      pass_table[p].start_bin     = BIN_W'(start_bin);
+      pass_table[p].nc_ms         = 7'(nc_ms);
+      pass_table[p].snap_ms       = 5'(snap_ms);
+      pass_table[p].centre_rate   = rate;
+      pass_table[p].last_pass     = last_pass[0];
+      pass_table[p].pass          = PASS_W'(p);
+      pass_table[p].resume        = resume[0];
+      pass_table[p].more_segments = more_segments[0];
+      pass_wait[p]                = wait_before[0];
+      pass_fault[p]               = fault[0];
     end
     pass_total = num_passes;
     issuing    = 1'b1;

@@ -18,6 +18,7 @@ CODE_CHIPS = 1023
 BINS = 2 * CODE_CHIPS
 FS = 2.046e6
 SNAP_SAMPLES = 1280 * 32
+NUM_SNAPS = 5
 BIN_HZ = 484.375
 FIELDS = ["index", "kind", "tag", "centre_rate", "start_bin", "bin_count", "nc_ms", "a_tests", "b_needed",
           "v_ms", "verify_peaks", "alpha", "search_thresh_en", "new_capture", "handoff_en", "handoff_ch",
@@ -48,7 +49,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--case", required=True,
-                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity", "nc1"])
+                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity", "nc1", "nc24"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--prn", type=int, default=7)
     args = parser.parse_args()
@@ -72,8 +73,12 @@ def main():
         parity = 2 * BINS + 77
     if args.case == "exact":
         true_bin = 2040
+    # no Doppler bin, so the verification window stays on the true bin across the captures
+    if args.case == "nc24":
+        k_true = 0
+        doppler = 120.0
 
-    snaps = [snapshot(rng, chips, true_bin, doppler, cn0, flip, parity) for _ in range(3)]
+    snaps = [snapshot(rng, chips, true_bin, doppler, cn0, flip, parity) for _ in range(NUM_SNAPS)]
     full = args.case == "full"
     start = 0 if full else (true_bin - 24) % BINS
     count = BINS if full else 64
@@ -81,6 +86,9 @@ def main():
     # 1 ms passes and tests back to back over 16 passes, as a full 128-lane search would run them
     if args.case == "nc1":
         start, count, nc_ms, v_ms = (true_bin - 70) % BINS, 16 * lanes, 1, 1
+    # two passes of two segments each, every segment on its own capture
+    if args.case == "nc24":
+        start, count, nc_ms = (true_bin - 12) % BINS, 2 * lanes, 24
     job = dict(index=1, kind=0, tag=0x200 + args.prn, centre_rate=0, start_bin=start, bin_count=count,
                nc_ms=nc_ms, a_tests=3, b_needed=2, v_ms=v_ms, verify_peaks=2, alpha=int(2.5 * 4096),
                search_thresh_en=0, new_capture=0, handoff_en=1, handoff_ch=5, attempts=1, attempt=0,
@@ -120,8 +128,8 @@ def main():
                      f"{rec['crossings']} {rec['tests_run']} {rec['tests_passed']} {rec['peaks_verified']}\n")
             if ho:
                 fe.write(f"ho {ho['job']} {ho['ch']} {ho['code_bin']} {ho['dopp']} {ho['snap_sc']}\n")
-            for p_start, p_nc, p_snap in det.pass_log:
-                fe.write(f"pass {p_start} {p_nc} {p_snap}\n")
+            for p_start, p_nc, p_snap, p_resume, p_more in det.pass_log:
+                fe.write(f"pass {p_start} {p_nc} {p_snap} {p_resume} {p_more}\n")
     return 0
 
 

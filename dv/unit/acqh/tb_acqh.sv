@@ -8,7 +8,7 @@ module tb_acqh #(
 
   localparam int unsigned LANE_W     = $clog2(NUM_LANES);
   localparam int unsigned NUM_FIELDS = 19;
-  localparam int unsigned NUM_SNAPS  = 3;
+  localparam int unsigned NUM_SNAPS  = 5;
   localparam int unsigned TARGET     = 390000;
 
   logic clk = 1'b0;
@@ -190,9 +190,8 @@ module tb_acqh #(
     .o_busy      (busy)
   );
 
-  logic [SNAP_WORD_W-1:0] snap_1[SNAP_DEPTH];
-  logic [SNAP_WORD_W-1:0] snap_2[SNAP_DEPTH];
-  logic [SNAP_WORD_W-1:0] snap_3[SNAP_DEPTH];
+  logic [SNAP_WORD_W-1:0] snaps[NUM_SNAPS][SNAP_DEPTH];
+  logic [SNAP_WORD_W-1:0] snap_file[SNAP_DEPTH];
   int captures = 0;
   int fout;
   int cycles = 0;
@@ -209,7 +208,7 @@ module tb_acqh #(
         for (int word = 0; word < SNAP_DEPTH; word++) begin
           snap_we    <= 1'b1;
           snap_addr  <= SNAP_AW'(word);
-          snap_wdata <= index == 0 ? snap_1[word] : index == 1 ? snap_2[word] : snap_3[word];
+          snap_wdata <= snaps[index][word];
           @(posedge clk);
         end
         snap_we  <= 1'b0;
@@ -225,7 +224,8 @@ module tb_acqh #(
 
   always @(posedge clk) begin
     if (pass_valid && pass_ready && !acq_abort) begin
-      $fwrite(fout, "pass %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms);
+      $fwrite(fout, "pass %0d %0d %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms, pass.resume,
+              pass.more_segments);
     end
   end
 
@@ -237,9 +237,10 @@ module tb_acqh #(
     job_issue_t ji;
     int search_cycles;
 
-    $readmemh("snap_1.hex", snap_1);
-    $readmemh("snap_2.hex", snap_2);
-    $readmemh("snap_3.hex", snap_3);
+    for (int n = 0; n < NUM_SNAPS; n++) begin
+      $readmemh($sformatf("snap_%0d.hex", n + 1), snap_file);
+      snaps[n] = snap_file;
+    end
     fin = $fopen("code_cfg.hex", "r");
     if (fin == 0) $fatal(1, "code_cfg.hex missing");
     code = $fscanf(fin, "%h", code_bits);

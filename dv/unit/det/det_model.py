@@ -36,7 +36,7 @@ def near(bin_a, bin_b, bins):
 
 class PeakList:
     def __init__(self):
-        self.slots = [None] * MAX_PEAKS  # (bin, k, value, floor, thresh)
+        self.slots = [None] * MAX_PEAKS  # (bin, k, value, floor, thresh, pass capture SC)
 
     def offer(self, cand, bins):
         bin_, k, value = cand[0], cand[1], cand[2]
@@ -73,16 +73,17 @@ class PassResult:
         self.sat_words = sat_words
 
 
-def run_pass(partial_fn, lanes, bins, start, nc, snap_base, last_pass, alpha):
-    """Accumulate one pass. partial_fn(bin, m_abs) gives (re[31], im[31]), or
-    partial_fn(None, (start, nc, snap_base)) gives arrays [ms][lane][31] for the whole pass."""
-    cells = np.zeros((lanes, 64), dtype=np.int64)
-    # lanes past the last code bin of the search's last pass repeat earlier bins
-    masks = [bool(last_pass) and start + lane >= bins for lane in range(lanes)]
+def accumulate(partial_fn, lanes, bins, start, nc, snap_base, cells=None):
+    """Add nc milliseconds from snap_base to the NC cells, or start them when cells is None.
+    partial_fn(bin, m_abs) gives (re[31], im[31]), or partial_fn(None, (start, nc, snap_base))
+    gives arrays [ms][lane][31] for the whole span."""
     whole = getattr(partial_fn, "whole_pass", False)
     if whole:
         all_re, all_im = partial_fn(None, (start, nc, snap_base))
     for ms in range(nc):
+        new = cells is None
+        if new:
+            cells = np.zeros((lanes, 64), dtype=np.int64)
         for lane in range(lanes):
             b = (start + lane) % bins
             if whole:
@@ -91,12 +92,31 @@ def run_pass(partial_fn, lanes, bins, start, nc, snap_base, last_pass, alpha):
                 re, im = partial_fn(b, snap_base + ms)
             xr, xi = fft.fft64(list(re) + [0] * 33, list(im) + [0] * 33)
             mag = fft.magnitude(xr, xi)
-            cells[lane] = mag if ms == 0 else fft.nc_add(cells[lane], mag)
+            cells[lane] = mag if new else fft.nc_add(cells[lane], mag)
+    return cells
+
+
+def finish_pass(cells, lanes, bins, start, last_pass, alpha):
+    # lanes past the last code bin of the search's last pass repeat earlier bins
+    masks = [bool(last_pass) and start + lane >= bins for lane in range(lanes)]
     cell_sum = int(sum(int(cells[l].sum()) for l in range(lanes) if not masks[l]))
     used = sum(1 for m in masks if not m)
     floor, thresh = floor_and_threshold(cell_sum, used, alpha)
     sat = any(not masks[l] and (cells[l] == NC_FULL).any() for l in range(lanes))
     return PassResult(cells, masks, floor, thresh, sat)
+
+
+def run_pass(partial_fn, lanes, bins, start, nc, snap_base, last_pass, alpha):
+    """Accumulate and evaluate one pass that fits the snapshot."""
+    cells = accumulate(partial_fn, lanes, bins, start, nc, snap_base)
+    return finish_pass(cells, lanes, bins, start, last_pass, alpha)
+
+
+def segments(nc):
+    """Lengths of the segments of a search pass, one capture each."""
+    if nc <= SNAP_MS:
+        return [nc]
+    return [SNAP_MS] * ((nc - 1) // SNAP_MS) + [nc - SNAP_MS * ((nc - 1) // SNAP_MS)]
 
 
 def mix_hash(bin_, m_abs, n, seed):
@@ -185,19 +205,29 @@ class DetModel:
             crossings = 0
             saturated = False
             passes = (job["bin_count"] + lanes - 1) // lanes
+            seg_lengths = segments(job["nc_ms"])
             for p in range(passes):
-                self.pass_log.append(((job["start_bin"] + p * lanes) % bins, job["nc_ms"], 0))
+                start = (job["start_bin"] + p * lanes) % bins
                 if job["parity_at"] == p:
+                    self.pass_log.append((start, job["nc_ms"], 0, 0, 0))
                     # the stand-in correlator has already taken the next pass into its queue
                     if p + 1 < passes:
-                        self.pass_log.append(((job["start_bin"] + (p + 1) * lanes) % bins, job["nc_ms"], 0))
+                        self.pass_log.append(((job["start_bin"] + (p + 1) * lanes) % bins, job["nc_ms"], 0, 0, 0))
                     self.snap_valid = False
                     rec.update(status=ACQ_ABORT_PARITY, peaks=[(0, 0, 0)] * 4, floor=0, threshold=0,
                                crossings=0, tests_run=0, tests_passed=0, peaks_verified=0)
                     return rec, ho
-                start = (job["start_bin"] + p * lanes) % bins
-                res = run_pass(partial, lanes, bins, start, job["nc_ms"], self.captures * SNAP_MS,
-                               p == passes - 1, job["alpha"])
+                # every segment after the dwell's first one runs on its own capture
+                cells = None
+                for seg, seg_nc in enumerate(seg_lengths):
+                    if len(seg_lengths) > 1 and (p > 0 or seg > 0):
+                        if not self.capture(False):
+                            raise AssertionError
+                    if seg == 0:
+                        pass_sc = self.cap_sc
+                    self.pass_log.append((start, seg_nc, 0, int(seg > 0), int(seg + 1 < len(seg_lengths))))
+                    cells = accumulate(partial, lanes, bins, start, seg_nc, self.captures * SNAP_MS, cells)
+                res = finish_pass(cells, lanes, bins, start, p == passes - 1, job["alpha"])
                 saturated |= res.sat_words
                 for lane in range(lanes):
                     masked = res.masks[lane] or p * lanes + lane >= job["bin_count"]
@@ -209,7 +239,7 @@ class DetModel:
                     value = int(cells[k])
                     if job["search_thresh_en"] and not value > res.thresh:
                         continue
-                    plist.offer(((start + lane) % bins, k, value, res.floor, res.thresh), bins)
+                    plist.offer(((start + lane) % bins, k, value, res.floor, res.thresh, pass_sc), bins)
             tried = set()
             peaks_done = 0
             tests_run = tests_passed = 0
@@ -232,9 +262,9 @@ class DetModel:
                         if not self.capture(False):
                             raise AssertionError
                         ms = 0
-                    tbin = drift_bin(peak[0], peak[1], job["centre_rate"], self.cap_sc, self.dwell_sc, ms, bins)
+                    tbin = drift_bin(peak[0], peak[1], job["centre_rate"], self.cap_sc, peak[5], ms, bins)
                     start = (tbin - lanes // 2) % bins
-                    self.pass_log.append((start, job["v_ms"], ms))
+                    self.pass_log.append((start, job["v_ms"], ms, 0, 0))
                     res = run_pass(partial, lanes, bins, start, job["v_ms"], self.captures * SNAP_MS + ms,
                                    False, job["alpha"])
                     saturated |= res.sat_words
@@ -258,7 +288,7 @@ class DetModel:
                     rec["handoff"] = 1
                     ho = dict(job=job["index"], ch=job["handoff_ch"],
                               code_bin=drift_bin(verified[0], verified[1], job["centre_rate"], self.cap_sc,
-                                                 self.dwell_sc, 0, bins),
+                                                 verified[5], 0, bins),
                               dopp=verified[1], snap_sc=self.cap_sc)
                 return rec, ho
             if attempt + 1 < job["attempts"]:

@@ -68,12 +68,25 @@ JOBS_NC1 = [
         seed=29),
 ]
 
+# Search passes longer than the snapshot, split into segments on captures of their own
+JOBS_SEG = [
+    # NC = 24 over three passes across the wrap, the signal in the last one, verified and handed off
+    job(index=0, tag=0x301, nc_ms=24, start_bin=2030, bin_count=24, sig_bin=3, sig_k=0, sig_amp=20,
+        handoff_en=1, handoff_ch=6, seed=31),
+    # NC = 40 with a fast drift, so each peak's own capture sets its test windows, then a re-dwell
+    job(index=1, tag=0x302, nc_ms=40, start_bin=100, bin_count=20, sig_bin=117, sig_k=2, sig_amp=20,
+        centre_rate=-150000000, attempts=2, seed=33),
+    # NC = 21 with the last pass masked past bin 2,045 and the search threshold
+    job(index=2, tag=0x303, nc_ms=21, start_bin=2032, bin_count=16, sig_bin=2042, sig_k=40, sig_amp=20,
+        centre_rate=3000000, search_thresh_en=1, alpha=2 * 4096, seed=35),
+]
+
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--set", choices=("base", "nc1"), default="base")
+    parser.add_argument("--set", choices=("base", "nc1", "segments"), default="base")
     args = parser.parse_args()
-    jobs = JOBS_NC1 if args.set == "nc1" else JOBS
+    jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG}[args.set]
     det = model.DetModel(LANES, CODE_CHIPS)
     with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
         fj.write(f"{len(jobs)}\n")
@@ -88,8 +101,8 @@ def main():
                      f"{rec['crossings']} {rec['tests_run']} {rec['tests_passed']} {rec['peaks_verified']}\n")
             if ho:
                 fe.write(f"ho {ho['job']} {ho['ch']} {ho['code_bin']} {ho['dopp']} {ho['snap_sc']}\n")
-            for start, nc, snap_ms in det.pass_log:
-                fe.write(f"pass {start} {nc} {snap_ms}\n")
+            for start, nc, snap_ms, resume, more in det.pass_log:
+                fe.write(f"pass {start} {nc} {snap_ms} {resume} {more}\n")
             det.pass_log = []
     return 0
 

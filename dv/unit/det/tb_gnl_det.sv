@@ -203,7 +203,8 @@ module tb_gnl_det;
 
   always @(posedge clk) begin
     if (pass_valid && pass_ready) begin
-      $fwrite(fout, "pass %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms);
+      $fwrite(fout, "pass %0d %0d %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms, pass.resume,
+              pass.more_segments);
     end
   end
 
@@ -247,8 +248,8 @@ module tb_gnl_det;
             for (int c = 0; c < 16 && !aborted; c++) begin
               ct_valid     <= 1'b1;
               ct_lane      <= LANE_W'(lane);
-              ct_first_ms  <= ms == 0;
-              ct_last_ms   <= ms == int'(p.nc_ms) - 1;
+              ct_first_ms  <= ms == 0 && !p.resume;
+              ct_last_ms   <= ms == int'(p.nc_ms) - 1 && !p.more_segments;
               ct_lane_mask <= p.last_pass && int'(p.start_bin) + lane >= CODE_BINS;
               for (int j = 0; j < FFT_PAR; j++) begin
                 int n;
