@@ -28,18 +28,15 @@ help:
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F $(FILELIST) $(PARAMS_$$b); \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F $(FILELIST) $(PARAMS_$*)
 
 # slang runs with its default warning set and treats every warning as an error
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang: $$b"; \
-	  slang --top $(TOP) -F $(FILELIST) $(PARAMS_$$b) -Werror --quiet; \
-	done
+lint-slang-%:
+	slang --top $(TOP) -F $(FILELIST) $(PARAMS_$*) -Werror --quiet
 
 test:
 	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests
