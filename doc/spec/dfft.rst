@@ -154,7 +154,7 @@ sum the final cells as they are written. In the last millisecond of a pass
 to a 48-bit sum. After the write of lane NUM_LANES - 1, word 7, ``o_fl_valid``
 is high for one cycle with ``o_fl_sum`` (the sum, NC_SUM_W = 48 bits) and
 ``o_fl_lanes`` (the number of unmasked lanes), and both counts restart. The
-pulse comes four cycles after that last write, which can be a few cycles after
+pulse comes five cycles after that last write, which can be a few cycles after
 the first word of the next pass's evaluation stream has been read. gnl_det delays
 the stream to cover this.
 

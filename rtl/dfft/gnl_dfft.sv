@@ -346,27 +346,30 @@ module gnl_dfft
     end
   end
 
-  logic     [RAM_W-1:0] ram_rdata;
-  nc_word_t             old_r;
-  nc_word_t             new_r;
-  nc_word_t             sum_r;
+  logic     [            RAM_W-1:0]         ram_rdata;
+  nc_word_t                                 old_r;
+  nc_word_t                                 new_r;
+  logic     [NC_CELLS_PER_WORD-1:0][NC_W:0] total_r;
+  nc_word_t                                 sum_sat;
 
+  // A first millisecond adds to zero, so the add stage needs no bypass
   always_ff @(posedge i_clk) begin
-    old_r <= ram_rdata;
+    old_r <= slot_r[0].first ? '0 : ram_rdata;
     new_r <= lane_buf_r[slot_r[0].bank][slot_r[0].word*NC_CELLS_PER_WORD+:NC_CELLS_PER_WORD];
   end
 
+  // The sums keep their carry and saturate after the register. Saturating
+  // before it put the carry's fan-out to all 32 bits at the end of the add,
+  // which missed the clock.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NC_CELLS_PER_WORD; c++) begin
-      logic [NC_W:0] total;
-      total = {1'b0, old_r[c]} + {1'b0, new_r[c]};
-      if (slot_r[1].first) begin
-        sum_r[c] <= new_r[c];
-      end else if (total[NC_W]) begin
-        sum_r[c] <= NC_FULL;
-      end else begin
-        sum_r[c] <= total[NC_W-1:0];
-      end
+      total_r[c] <= {1'b0, old_r[c]} + {1'b0, new_r[c]};
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NC_CELLS_PER_WORD; c++) begin
+      sum_sat[c] = total_r[c][NC_W] ? NC_FULL : total_r[c][NC_W-1:0];
     end
   end
 
@@ -387,7 +390,7 @@ module gnl_dfft
       .i_en   (ram_en),
       .i_we   (ram_write),
       .i_addr (ram_addr),
-      .i_wdata(sum_r),
+      .i_wdata(sum_sat),
       .o_rdata(ram_rdata)
   );
 
@@ -418,13 +421,14 @@ module gnl_dfft
     logic lane_done;
   } fl_tag_t;
 
-  logic    [         3:0][  NC_W:0] fl_pair_r;
-  logic    [         1:0][NC_W+1:0] fl_quad_r;
-  logic    [    NC_W+2:0]           fl_word_r;
-  fl_tag_t [         2:0]           fl_tag_r;
-  fl_tag_t                          fl_tag_nxt;
-  logic    [NC_SUM_W-1:0]           fl_acc_r;
-  logic    [    LANE_W:0]           fl_lanes_r;
+  nc_word_t                          fl_cells_r;
+  logic     [         3:0][  NC_W:0] fl_pair_r;
+  logic     [         1:0][NC_W+1:0] fl_quad_r;
+  logic     [    NC_W+2:0]           fl_word_r;
+  fl_tag_t  [         3:0]           fl_tag_r;
+  fl_tag_t                           fl_tag_nxt;
+  logic     [NC_SUM_W-1:0]           fl_acc_r;
+  logic     [    LANE_W:0]           fl_lanes_r;
 
   assign fl_tag_nxt = '{
           valid: ram_write && slot_r[2].last && !slot_r[2].mask,
@@ -444,9 +448,14 @@ module gnl_dfft
           lane_done: ram_write && slot_r[2].last && !slot_r[2].mask && slot_r[2].word == 3'd7
       };
 
+  // The floor adders start from their own copy of the final cells. Reading
+  // the RAM's write data straight, the first pair add missed the clock.
   always_ff @(posedge i_clk) begin
+    if (fl_tag_nxt.valid) begin
+      fl_cells_r <= sum_sat;
+    end
     for (int p = 0; p < 4; p++) begin
-      fl_pair_r[p] <= {1'b0, sum_r[2*p]} + {1'b0, sum_r[2*p+1]};
+      fl_pair_r[p] <= {1'b0, fl_cells_r[2*p]} + {1'b0, fl_cells_r[2*p+1]};
     end
     for (int p = 0; p < 2; p++) begin
       fl_quad_r[p] <= {1'b0, fl_pair_r[2*p]} + {1'b0, fl_pair_r[2*p+1]};
@@ -463,19 +472,19 @@ module gnl_dfft
       o_fl_sum   <= '0;
       o_fl_lanes <= '0;
     end else begin
-      fl_tag_r   <= {fl_tag_r[1:0], fl_tag_nxt};
+      fl_tag_r   <= {fl_tag_r[2:0], fl_tag_nxt};
       o_fl_valid <= 1'b0;
-      if (fl_tag_r[2].final_word) begin
+      if (fl_tag_r[3].final_word) begin
         o_fl_valid <= 1'b1;
-        o_fl_sum   <= fl_acc_r + (fl_tag_r[2].valid ? NC_SUM_W'(fl_word_r) : '0);
-        o_fl_lanes <= fl_lanes_r + (LANE_W + 1)'(fl_tag_r[2].lane_done);
+        o_fl_sum   <= fl_acc_r + (fl_tag_r[3].valid ? NC_SUM_W'(fl_word_r) : '0);
+        o_fl_lanes <= fl_lanes_r + (LANE_W + 1)'(fl_tag_r[3].lane_done);
         fl_acc_r   <= '0;
         fl_lanes_r <= '0;
       end else begin
-        if (fl_tag_r[2].valid) begin
+        if (fl_tag_r[3].valid) begin
           fl_acc_r <= fl_acc_r + NC_SUM_W'(fl_word_r);
         end
-        if (fl_tag_r[2].lane_done) begin
+        if (fl_tag_r[3].lane_done) begin
           fl_lanes_r <= fl_lanes_r + (LANE_W + 1)'(1);
         end
       end
