@@ -148,10 +148,24 @@ module gnl_loop
     end
   end
 
-  assign dispatch     = (disp_r == D_IDLE) && pick && !clash && !filling;
-  assign o_dump_ready = dispatch && pick_task == T_UPDATE;
-  assign o_ho_ready   = dispatch && pick_task == T_HANDOFF;
-  assign o_seed_ready = dispatch && pick_task == T_SEED;
+  assign dispatch = (disp_r == D_IDLE) && pick && !clash && !filling;
+
+  // Readies to the other units
+  // Each ready is built from registered state, the valids ahead of it and its
+  // own clash, not from the priority mux. Through the mux the path from one
+  // port to another was too long for the 40% of the clock that a unit gets.
+  logic accepting;
+  logic seed_clash;
+  logic ho_clash;
+  logic dump_clash;
+
+  assign accepting    = (disp_r == D_IDLE) && !filling && !ri_any && !stat_pend_r;
+  assign seed_clash   = i_lcfg_we && i_lcfg_ch == i_seed.l1_ch;
+  assign ho_clash     = i_lcfg_we && i_lcfg_ch == i_ho.ch;
+  assign dump_clash   = i_lcfg_we && i_lcfg_ch == i_dump.ch;
+  assign o_seed_ready = accepting && i_seed_valid && !seed_clash;
+  assign o_ho_ready   = accepting && !i_seed_valid && i_ho_valid && !ho_clash;
+  assign o_dump_ready = accepting && !i_seed_valid && !i_ho_valid && i_dump_valid && !dump_clash;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -531,6 +545,15 @@ module gnl_loop
     i_dump_valid |-> 32'(i_dump.ch) < NUM_CH);
   a_ho_l1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ho_valid |-> 32'(i_ho.ch) < NUM_L1_CH);
+  a_ready_seed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seed_ready == (dispatch && pick_task == T_SEED));
+  a_ready_ho :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ho_ready == (dispatch && pick_task == T_HANDOFF));
+  a_ready_dump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dump_ready == (dispatch && pick_task == T_UPDATE));
   a_dump_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(
