@@ -9,8 +9,10 @@ create_clock -name sample_clk -period $sample_period [get_ports i_sample_clk]
 # The two clocks have no phase relation, every crossing goes through a synchronizer or the FIFO
 set_clock_groups -asynchronous -group {core_clk} -group {sample_clk}
 
-set_clock_uncertainty 50 [get_clocks core_clk]
-set_clock_uncertainty 100 [get_clocks sample_clk]
+# Hold launches and captures on one edge, so jitter does not reach it and it keeps a smaller margin
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -setup 100 [get_clocks sample_clk]
+set_clock_uncertainty -hold 20 [get_clocks {core_clk sample_clk}]
 
 # Core-domain ports: AXI and the two outputs, 30% of the period outside the block
 set core_in [get_ports {i_s_axil_* i_m_axi_*}]
@@ -28,8 +30,11 @@ set_input_delay -clock sample_clk -min 200 $sample_in
 set_output_delay -clock sample_clk -max [expr 0.3 * $sample_period] $sample_out
 set_output_delay -clock sample_clk -min -200 $sample_out
 
-# Both resets enter through two-flop synchronizers, so their arrival time is free
-set_false_path -from [get_ports {i_core_rst_n i_sample_rst_n}]
+# Each reset only feeds the first flop of its two-flop synchronizer, so it is timed like any input
+set_input_delay -clock core_clk -max [expr 0.3 * $core_period] [get_ports i_core_rst_n]
+set_input_delay -clock core_clk -min 20 [get_ports i_core_rst_n]
+set_input_delay -clock sample_clk -max [expr 0.3 * $sample_period] [get_ports i_sample_rst_n]
+set_input_delay -clock sample_clk -min 200 [get_ports i_sample_rst_n]
 
 set_load 5 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]

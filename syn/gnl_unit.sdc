@@ -2,7 +2,9 @@
 
 set core_period 2036
 create_clock -name core_clk -period $core_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+# Hold launches and captures on one edge, so jitter does not reach it and it keeps a smaller margin
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
 # Unit ports meet registers of the neighbouring unit, so each side gets 40% of the period
 set unit_in [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]

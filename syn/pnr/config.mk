@@ -1,0 +1,38 @@
+# Layout of one block on ASAP7. The block comes from DESIGN_NAME, and its
+# constraints from syn/<block>.sdc or else the shared unit file.
+
+export DESIGN_NAME ?= gnl_top
+export PLATFORM = asap7
+
+SYN_DIR = $(abspath $(dir $(DESIGN_CONFIG))..)
+export SDC_FILE = $(firstword $(wildcard $(SYN_DIR)/$(DESIGN_NAME).sdc) $(SYN_DIR)/gnl_unit.sdc)
+
+# Slow corner for the build, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the wrappers pick
+RAM_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# The fakeram views carry no layout, so their GDS cells stay empty
+export GDS_ALLOW_EMPTY = fake.*
+
+export PLACE_DENSITY = 0.60
+
+# gnl_trk spreads eleven register files through its core. With a 2 um halo
+# the router left spacing faults along their M4 pins, so they keep 10 um.
+MACRO_PLACE_HALO_gnl_trk = 10 10
+export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
+
+# gnl_code holds two 2048x39 macros of 167 um, which a square core at 40% is too small for
+CORE_UTILIZATION_gnl_code = 20
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
+
+# Hold fixes made before routing lose a few ps to the routed wires
+export HOLD_SLACK_MARGIN = 10
+
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr/signoff.tcl
