@@ -106,6 +106,11 @@ W1C   Sticky, set by hardware, a write of one clears the bit
 WO    Write only, the write starts an action, reads return zero
 ====  =========================================================
 
+Bits outside the fields listed for a register are reserved. They read as zero
+and writes to them are ignored. A register whose fields column names a single
+value without a bit range uses all 32 bits. For example, writing 0xFFFFFFFF to
+``CH_TAP6`` reads back as 0x000303FF.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -118,7 +123,7 @@ Offset  Name          Type   Reset       Fields
 0x000C  BUILD1        RO     build       [15:0] CODE_CHIPS, [19:16] JOB_DEPTH, [24] EN_L5, [25] EN_MPMON
 0x0010  CTRL          RW     0           [0] MEAS_EN, [1] PPS_EN
 0x0014  STATUS        W1C    0           Sticky status, see below
-0x0018  IRQ_MASK      RW     0           One enable per STATUS bit
+0x0018  IRQ_MASK      RW     0           [16:0] one enable per STATUS bit
 0x001C  REFUSE        W1C    0           Sticky refusal causes, see below
 0x0020  SC_LO         RO     0           SC[31:0], a read also latches SC[63:32] into SC_HI
 0x0024  SC_HI         RO     0           SC[63:32] as latched by the last SC_LO read
@@ -157,7 +162,7 @@ Bit  Name            Set when
 13   MEAS_SKIP       A measurement epoch was skipped
 14   TMARK           A time mark was captured
 15   PPS             o_pps rose
-16   CMT_DONE        A channel commit was applied or cleared
+16   CMT_DONE        A channel's pending flag cleared
 ===  ==============  ============================================================
 
 ``o_irq`` is high while ``STATUS & IRQ_MASK`` is not zero. A status event and
@@ -228,7 +233,9 @@ Offset  Name        Type  Reset  Fields
 0x030C  DEC_STATUS  RO    0      [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
 ======  ==========  ====  =====  =========================================================================
 
-The L5 blocks read as zero and accept writes when EN_L5 = 0.
+With EN_L5 = 0 the L5 blocks stay in the map. Their configuration registers
+are written and read as usual but drive nothing, and their status registers
+read as zero.
 
 Code memory
 ~~~~~~~~~~~
@@ -345,8 +352,12 @@ Offset  Name                Type  Reset       Fields
 
 
 The shadow words are not reset by the register reset itself. After a core
-reset an internal sweep writes the reset values above into every channel, and
-the reset taps are -1, -0.5, -0.5, 0, +0.5, +0.5 and +1 chip. ``CH_STAT_*``
+reset an internal sweep writes the reset values above into every channel. A
+tap offset is a 10-bit two's complement number of 1/256 chip (0x380 is -128,
+half a chip early), so the reset taps 0 to 6 lie at -1, -0.5, -0.5, 0, +0.5,
++0.5 and +1 chip. Early and late sit half a chip from prompt, and the
+multipath taps 1 and 5 start on top of them, so the host moves those two
+before it relies on the multipath monitor. ``CH_STAT_*``
 reads fetch ``ch_status_t`` from the loop engine through its status port at
 the time of the read, so two reads of one channel can come from different
 updates.
@@ -373,7 +384,8 @@ COMMIT_NCO  CMT_NCO         Rates and phases in ``nco``. gnl_loop reinitializes 
 START       CMT_START       Everything above plus ``start_sc``. Code setup, loop configuration and
                             reinit are all sent. The channel must be disabled.
 DISABLE     CMT_DISABLE     Nothing. gnl_trk clears the channel's pending loop update.
-CANCEL      CMT_DISABLE     As DISABLE, and accepted while a commit is pending.
+CANCEL      CMT_DISABLE     As DISABLE, and accepted while a commit is pending, which it
+                            replaces.
 ==========  ==============  =========================================================================
 
 A configuration or NCO commit applies at the channel's next code epoch. A
@@ -398,12 +410,25 @@ words, reads ``SC_LO`` and ``SC_HI``, writes ``SC + 40,920`` to
 ``CH_START_LO`` and ``CH_START_HI``, writes 0x4 to ``CH_CMD``, and polls
 ``CH_STATE.pending`` until it clears.
 
-CANCEL is how the host withdraws a start it no longer wants, for example one
-programmed far ahead. It always leaves the channel disabled. gnl_trk keeps
-one commit per channel, so the DISABLE sent for a CANCEL must replace the
-commit still pending there, and gnl_trk answers the two with one done. The
-pending flag is set by every commit and cleared by the next done for the
-channel, and a commit and a done in the same cycle leave it set.
+CANCEL is how the host withdraws a commit it no longer wants, for example a
+start programmed far ahead. It always leaves the channel disabled. gnl_trk
+keeps one commit per channel, and the DISABLE sent for a CANCEL takes the
+place of the commit still pending there. The replaced commit is never
+applied, so a cancelled start never starts the channel and a cancelled
+configuration or NCO commit never changes it. The false-alarm disable of a
+hand-off channel works the same way.
+
+gnl_trk answers every commit with one done that carries the commit's
+generation, except a commit that a DISABLE replaced, which gets none. The
+pending flag is set by every commit and cleared only by a done whose
+generation equals the channel's newest generation (the one ``CH_STATE``
+shows). A commit and a done in the same cycle leave it set. A done for an
+older commit leaves the flag alone. It comes when a start reached its pair
+just before the DISABLE arrived, so the start was applied and the channel is
+disabled again in its next service. For example, a START with generation 4
+for a pair far ahead followed by a CANCEL (generation 5) ends with one done of
+generation 5, and ``CH_STATE`` then shows the channel disabled, not pending,
+generation 5.
 
 The write response of a command returns after the commit has been accepted by
 gnl_trk, or at once with SLVERR if it was refused. A shadow word can be read
@@ -651,8 +676,8 @@ Requests that meet
      - They cannot interleave. Both go through the slave one at a time, and the submit reserves the channel in the same cycle as its check.
    * - Two jobs naming one hand-off channel
      - The second is refused with HANDOFF while the first holds the channel.
-   * - False-alarm disable and a pending start on the hand-off channel
-     - The disable replaces the start in gnl_trk, which answers both with one done.
+   * - False-alarm disable or CANCEL and a pending start on one channel
+     - The disable replaces the start in gnl_trk, which answers both with one done of the disable's generation. If the start reaches its pair first, it is applied and answered, and the disable stops the channel in its next service. Its done clears the pending flag either way, and the channel ends disabled.
    * - Snapshot capture and a search
      - A capture is a job, so gnl_det never runs one while a search reads the snapshot (``doc/spec/det.rst``).
    * - Confirmation and window expiry in the same cycle
@@ -697,6 +722,11 @@ time_reset       Core reset with three beats of a burst sent, no handshake durin
                  a read and a write taken in the first cycle after reset
 time_meas        PPS edge and width, epoch arming, measurement records, and a skipped epoch
 time_corr        Correlation records filtered by rec_corr, and drops on a full ring
+time_cancel      A START far ahead cancelled, and a hand-off start replaced by the
+                 false-alarm disable. A done for the replaced start leaves the channel
+                 pending and sets no CMT_DONE, and the disable's done clears it
+time_reserved    Every read-write register written with ones and with its reserved bits
+                 alone reads back its field bits only
 ===============  ==========================================================================
 
 gnl_time sees a sample reset only through ``i_fe_evt.sample_restart``. These

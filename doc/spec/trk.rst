@@ -26,7 +26,8 @@ i_l5_pair_valid        in     One L5 pair, i_l5_pair_sc = 4n
 i_l5_pair, _sc         in
 i_cmt_valid, i_cmt     in     Host commit from gnl_time (trk_cmt_t)
 o_cmt_ready            out    High when a commit can be taken
-o_cmt_done_valid, _ch  out    One-cycle pulse when a commit has been applied
+o_cmt_done_valid       out    One-cycle pulse when a commit has completed
+o_cmt_done_ch, _gen    out    Its channel and the commit's generation
 i_upd_valid, i_upd     in     Loop update from gnl_loop (nco_upd_t)
 o_upd_ready            out    High when an update can be taken
 o_chip_req             out    Chip request to gnl_code
@@ -235,8 +236,7 @@ Each channel has one pending commit and one pending loop update, kept in two
 divider forms the reciprocal of its code rate (18 cycles), and the entry is
 written. The write waits while its channel is between issue and the event
 stage (the first three cycles of a service), so a service never sees half of
-an entry. gnl_time must not send a second commit to a channel before the
-first has completed.
+an entry.
 
 =============  ===========================================================================
 Commit kind    Effect
@@ -248,14 +248,39 @@ CMT_START      Starts the channel on the first pair whose SC is at or after star
                with code_chip 0, code_frac and carr_phase from the commit, both rates,
                the configuration, cleared taps and ms_count 0.
 CMT_DISABLE    Disables the channel in its next service. The open taps are discarded.
+               Replaces a pending commit of any kind.
 =============  ===========================================================================
 
 A CMT_CFG, CMT_NCO or CMT_DISABLE to a channel that is not enabled completes at
-once. It sets the channel's gen and clears its pending update, and has no
-other effect, because a start carries the whole configuration. A start and a
-disable also clear the pending update. The channel's gen becomes the commit's
-gen when the commit is applied. o_cmt_done_valid pulses with the channel one
-cycle after the commit is applied.
+once. It sets the channel's gen and clears its pending update and its pending
+commit, and has no other effect, because a start carries the whole
+configuration. A start and a disable also clear the pending update. The
+channel's gen becomes the commit's gen when the commit is applied.
+
+Only a CMT_DISABLE may be sent while the channel has a commit pending. It
+takes that commit's place, so the replaced commit is never applied. On a
+channel that is not enabled this withdraws a start still waiting for its pair,
+and the channel never starts. On an enabled channel the disable is stored in
+place of a CMT_CFG or CMT_NCO waiting for its epoch and applies in the next
+service. Any other commit sent while one is pending is a protocol error, and
+an assertion catches it.
+
+o_cmt_done_valid pulses one cycle after a commit is applied or completes at
+once, with the channel on o_cmt_done_ch and the commit's gen on
+o_cmt_done_gen. Every commit gets exactly one pulse, except a commit that a
+CMT_DISABLE replaced, which gets none. A start that reaches its pair before
+the disable is written is not replaced. It is applied and answered, and the
+disable then waits for the next service like any disable to an enabled
+channel. A few cases, with the gen in brackets:
+
+==========================================================  ====================================
+Commits to one channel                                      Pulses
+==========================================================  ====================================
+START (4) for a pair far ahead, then DISABLE (5)            One, gen 5, when the disable is
+                                                            written. The channel never starts.
+NCO (6) waiting for its epoch, then DISABLE (7)             One, gen 7, in the next service
+START (4) reaches its pair, then DISABLE (5) is written     Two, gen 4 and then gen 5
+==========================================================  ====================================
 
 A loop update is stored only if its channel is enabled and its gen equals the
 channel's gen at the time of the write. Otherwise it is dropped. A newer
@@ -330,7 +355,7 @@ Verification
 
 The unit tests in dv/unit/trk run the RTL against a NumPy model written from
 this page and compare every dump and measurement record bit for bit, together
-with the count of commit completions, late updates, dropped dumps and
+with the count and generations of commit completions, late updates, dropped dumps and
 overruns.
 
 ==================  ===================================================================
@@ -344,6 +369,9 @@ trk_nco_commit      NCO commit at an epoch, and the measured phase equals a plai
 trk_cfg_commit      Configuration commit changes the taps and leaves the rates
 trk_stale_upd       Update from an older gen is dropped, late updates are counted
 trk_start_disable   Disable clears a pending update, a stale update is dropped, restart
+trk_cancel          A start 1,300 pairs ahead that a disable withdraws never starts,
+                    a disable that replaces an NCO commit stops the channel, and each
+                    commit pair gets one completion with the disable's gen
 trk_sched8          Four L1 and four L5 channels, jittered pairs at the fastest rate,
                     measurement epoch
 trk_full_load       48 L1 and 24 L5 channels at the product rate, no overrun

@@ -1,8 +1,8 @@
 // Channel programming. The host's shadow registers sit in a one-port RAM, and
 // one engine turns commit commands, loop starts and false-alarm disables into
 // commits for gnl_trk, together with the code, loop and reinit writes that go
-// with them. Each channel keeps a commit generation and a count of commits that
-// gnl_trk has not yet reported done, which is what the host sees as pending.
+// with them. Each channel keeps a commit generation and a pending flag, which
+// only the done carrying the channel's newest generation clears.
 module gnl_time_chan
   import gnl_pkg::*;
   import gnl_reg_pkg::*;
@@ -47,6 +47,7 @@ module gnl_time_chan
     input  logic                      i_cmt_ready,
     input  logic                      i_cmt_done_valid,
     input  logic       [    CH_W-1:0] i_cmt_done_ch,
+    input  logic       [   GEN_W-1:0] i_cmt_done_gen,
     // Code generation
     output logic                      o_ccfg_we,
     output logic       [    CH_W-1:0] o_ccfg_ch,
@@ -109,6 +110,18 @@ module gnl_time_chan
       W_TAP6:  return 32'h0000_0100;
       W_LEN:   return 32'h03FF_0000;
       default: return 32'h0;
+    endcase
+  endfunction
+
+  // Field bits of each shadow word, the rest are reserved and read as zero
+  function automatic logic [31:0] shadow_mask(input int unsigned word);
+    unique case (word)
+      W_TAP01, W_TAP23, W_TAP45: return 32'h03FF_03FF;
+      W_TAP6: return 32'h0003_03FF;
+      W_POLY, W_INIT, W_LEN: return 32'h3FFF_3FFF;
+      W_CTRL: return 32'h0FFF_03FF;
+      W_LOOP: return 32'h001F_FFFF;
+      default: return 32'hFFFF_FFFF;
     endcase
   endfunction
 
@@ -379,9 +392,10 @@ module gnl_time_chan
       ram_wdata = shadow_reset(32'(sweep_word_r));
     end else if (host_take && !(cur_addr[15:8] == 8'h06) && !(32'(cur_addr[13:7]) >= NUM_CH)
                  && 32'(cur_addr[6:2]) < WORDS) begin
-      ram_addr = shadow_addr(cur_addr[13:7], cur_addr[6:2]);
-      ram_en   = !cur_write || !pending_all[cur_addr[13:7]];
-      ram_we   = cur_write;
+      ram_addr  = shadow_addr(cur_addr[13:7], cur_addr[6:2]);
+      ram_en    = !cur_write || !pending_all[cur_addr[13:7]];
+      ram_we    = cur_write;
+      ram_wdata = cur_wdata & shadow_mask(32'(cur_addr[6:2]));
     end else if (state_r == E_READ && 32'(rd_index_r) < WORDS) begin
       ram_en = 1'b1;
     end
@@ -658,7 +672,19 @@ module gnl_time_chan
     end
   end
 
-  // Commit generation, outstanding count and flags
+  // A done for a commit that a later disable replaced carries an older
+  // generation and leaves the channel pending.
+  logic done_current;
+  always_comb begin
+    done_current = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (i_cmt_done_valid && 32'(i_cmt_done_ch) == ch && i_cmt_done_gen == gen_r[ch]) begin
+        done_current = 1'b1;
+      end
+    end
+  end
+
+  // Commit generation and flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_r <= '0;
@@ -669,12 +695,12 @@ module gnl_time_chan
       rec_corr_r <= '0;
       o_evt_cmt_done <= 1'b0;
     end else begin
-      o_evt_cmt_done <= i_cmt_done_valid;
+      o_evt_cmt_done <= done_current;
       // A new commit in the same cycle as a done keeps the channel pending
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (cmt_fire && 32'(ch_r) == ch) begin
           pending_r[ch] <= 1'b1;
-        end else if (i_cmt_done_valid && 32'(i_cmt_done_ch) == ch) begin
+        end else if (done_current && 32'(i_cmt_done_ch) == ch) begin
           pending_r[ch] <= 1'b0;
         end
       end

@@ -147,6 +147,19 @@ module gnl_time_regs
   assign o_chan_req = (state_r == ST_EXEC) && (target_r == TGT_CHAN) && strobe_ok_r;
   assign o_rec_req = (state_r == ST_EXEC) && (target_r == TGT_REC) && strobe_ok_r;
 
+  // Field bits of the read-write words, the rest are reserved and read as zero
+  localparam logic [31:0] FE_CFG0_MASK = 32'hFF01_7FFF;
+  localparam logic [31:0] FE_CFG1_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] IMIT_CFG0_MASK = 32'hFF0F_FF1F;
+  localparam logic [31:0] IMIT_CFG1_MASK = 32'h0000_01FF;
+  localparam logic [31:0] DEC_RQ_MASK = 32'hFF1F_FFFF;
+  localparam logic [31:0] JOB_CTRL_MASK = 32'h007F_0F1F;
+  localparam logic [31:0] JOB_HALF_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] JOB_CODE_MASK = 32'h3FFF_3FFF;
+  localparam logic [31:0] JOB_CODE_CTRL_MASK = 32'h0FFF_03FF;
+  localparam logic [31:0] JOB_BINS_MASK = 32'h7FFF_7FFF;
+  localparam logic [31:0] JOB_DWELL_MASK = 32'h071F_777F;
+
   // Local registers
   logic [ STATUS_W-1:0]       status_r;
   logic [ STATUS_W-1:0]       irq_mask_r;
@@ -521,18 +534,18 @@ module gnl_time_regs
           if (addr_r[7:0] == REG_IRQ_MASK[7:0]) irq_mask_r <= wdata_r[STATUS_W-1:0];
         end
         8'h01: begin
-          if (band_off == FE_CFG0[5:0]) fe_cfg0_r[band_sel] <= wdata_r;
-          if (band_off == FE_CFG1[5:0]) fe_cfg1_r[band_sel] <= wdata_r;
+          if (band_off == FE_CFG0[5:0]) fe_cfg0_r[band_sel] <= wdata_r & FE_CFG0_MASK;
+          if (band_off == FE_CFG1[5:0]) fe_cfg1_r[band_sel] <= wdata_r & FE_CFG1_MASK;
         end
         8'h02: begin
-          if (band_off == IMIT_CFG0[5:0]) imit_cfg0_r[band_sel] <= wdata_r;
-          if (band_off == IMIT_CFG1[5:0]) imit_cfg1_r[band_sel] <= wdata_r;
+          if (band_off == IMIT_CFG0[5:0]) imit_cfg0_r[band_sel] <= wdata_r & IMIT_CFG0_MASK;
+          if (band_off == IMIT_CFG1[5:0]) imit_cfg1_r[band_sel] <= wdata_r & IMIT_CFG1_MASK;
           if (band_off == IMIT_NOTCH_INIT[5:0]) imit_init_r[band_sel] <= wdata_r;
         end
         8'h03: begin
-          if (addr_r[7:0] == REG_DEC_L1_TRK[7:0]) dec_r[0] <= wdata_r;
-          if (addr_r[7:0] == REG_DEC_L1_ACQ[7:0]) dec_r[1] <= wdata_r;
-          if (addr_r[7:0] == REG_DEC_L5_TRK[7:0]) dec_r[2] <= wdata_r;
+          if (addr_r[7:0] == REG_DEC_L1_TRK[7:0]) dec_r[0] <= wdata_r & DEC_RQ_MASK;
+          if (addr_r[7:0] == REG_DEC_L1_ACQ[7:0]) dec_r[1] <= wdata_r & DEC_RQ_MASK;
+          if (addr_r[7:0] == REG_DEC_L5_TRK[7:0]) dec_r[2] <= wdata_r & DEC_RQ_MASK;
         end
         8'h04: begin
           if (addr_r[7:0] == REG_CMEM_ADDR[7:0]) cmem_addr_r <= wdata_r[11:0];
@@ -540,16 +553,16 @@ module gnl_time_regs
         end
         8'h05: begin
           unique case (addr_r[7:0])
-            REG_JOB_CTRL[7:0]: job_ctrl_r <= wdata_r;
-            REG_JOB_TAG[7:0]: job_tag_r <= wdata_r;
-            REG_JOB_CODE_POLY[7:0]: job_poly_r <= wdata_r;
-            REG_JOB_CODE_INIT[7:0]: job_init_r <= wdata_r;
-            REG_JOB_CODE_LEN[7:0]: job_len_r <= wdata_r;
-            REG_JOB_CODE_CTRL[7:0]: job_code_ctrl_r <= wdata_r;
+            REG_JOB_CTRL[7:0]: job_ctrl_r <= wdata_r & JOB_CTRL_MASK;
+            REG_JOB_TAG[7:0]: job_tag_r <= wdata_r & JOB_HALF_MASK;
+            REG_JOB_CODE_POLY[7:0]: job_poly_r <= wdata_r & JOB_CODE_MASK;
+            REG_JOB_CODE_INIT[7:0]: job_init_r <= wdata_r & JOB_CODE_MASK;
+            REG_JOB_CODE_LEN[7:0]: job_len_r <= wdata_r & JOB_CODE_MASK;
+            REG_JOB_CODE_CTRL[7:0]: job_code_ctrl_r <= wdata_r & JOB_CODE_CTRL_MASK;
             REG_JOB_CENTRE_RATE[7:0]: job_rate_r <= wdata_r;
-            REG_JOB_BINS[7:0]: job_bins_r <= wdata_r;
-            REG_JOB_DWELL[7:0]: job_dwell_r <= wdata_r;
-            REG_JOB_ALPHA[7:0]: job_alpha_r <= wdata_r;
+            REG_JOB_BINS[7:0]: job_bins_r <= wdata_r & JOB_BINS_MASK;
+            REG_JOB_DWELL[7:0]: job_dwell_r <= wdata_r & JOB_DWELL_MASK;
+            REG_JOB_ALPHA[7:0]: job_alpha_r <= wdata_r & JOB_HALF_MASK;
             REG_JOB_TIMING[7:0]: job_timing_r <= wdata_r;
             default: ;
           endcase

@@ -411,6 +411,7 @@ module gnl_top
   logic                  cmt_ready;
   logic                  cmt_done_valid;
   logic [      CH_W-1:0] cmt_done_ch;
+  logic [     GEN_W-1:0] cmt_done_gen;
   logic                  upd_valid;
   nco_upd_t              upd;
   logic                  upd_ready;
@@ -446,6 +447,7 @@ module gnl_top
     .o_cmt_ready     (cmt_ready),
     .o_cmt_done_valid(cmt_done_valid),
     .o_cmt_done_ch   (cmt_done_ch),
+    .o_cmt_done_gen  (cmt_done_gen),
     .i_upd_valid     (upd_valid),
     .i_upd           (upd),
     .o_upd_ready     (upd_ready),
@@ -609,6 +611,7 @@ module gnl_top
     .i_cmt_ready     (cmt_ready),
     .i_cmt_done_valid(cmt_done_valid),
     .i_cmt_done_ch   (cmt_done_ch),
+    .i_cmt_done_gen  (cmt_done_gen),
     .i_ch_enabled    (ch_enabled),
     .o_meas_arm      (meas_arm),
     .o_meas_sc       (meas_sc),

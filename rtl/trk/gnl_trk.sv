@@ -25,6 +25,7 @@ module gnl_trk
     output logic                      o_cmt_ready,
     output logic                      o_cmt_done_valid,
     output logic      [     CH_W-1:0] o_cmt_done_ch,
+    output logic      [    GEN_W-1:0] o_cmt_done_gen,
     input  logic                      i_upd_valid,
     input  nco_upd_t                  i_upd,
     output logic                      o_upd_ready,
@@ -155,7 +156,8 @@ module gnl_trk
   assign cmt_ch = AW'(cmt_r.ch);
   assign cmt_write = cmt_state_r == ING_WRITE && !busy_channel(cmt_ch);
   assign cmt_store = cmt_write && (cmt_r.kind == CMT_START || enabled_r[cmt_ch]);
-  // A commit to an idle channel completes at once, a start carries everything
+  // A commit to an idle channel completes at once, because a start carries
+  // everything. A disable there also drops a start still waiting for its pair.
   assign cmt_now = cmt_write && !cmt_store && !(ev_valid && ev_cmt_done);
 
   gnl_trk_recip u_cmt_recip (
@@ -317,8 +319,10 @@ module gnl_trk
           start_pend_r[c] <= cmt_r.kind == CMT_START;
         end
         if (cmt_now && cmt_ch == AW'(c)) begin
-          gen_r[c]      <= cmt_r.gen;
-          upd_pend_r[c] <= 1'b0;
+          cmt_pend_r[c]   <= 1'b0;
+          start_pend_r[c] <= 1'b0;
+          gen_r[c]        <= cmt_r.gen;
+          upd_pend_r[c]   <= 1'b0;
         end
         if (upd_store && upd_ch == AW'(c)) upd_pend_r[c] <= 1'b1;
 
@@ -343,7 +347,8 @@ module gnl_trk
     end else begin
       o_cmt_done_valid <= (ev_valid && ev_cmt_done) || cmt_now;
     end
-    o_cmt_done_ch <= (ev_valid && ev_cmt_done) ? CH_W'(ev_ch) : CH_W'(cmt_ch);
+    o_cmt_done_ch  <= (ev_valid && ev_cmt_done) ? CH_W'(ev_ch) : CH_W'(cmt_ch);
+    o_cmt_done_gen <= (ev_valid && ev_cmt_done) ? ev_gen : cmt_r.gen;
   end
 
   gnl_trk_dp #(
@@ -465,8 +470,10 @@ module gnl_trk
     u_sched.load |-> ((enabled_r & u_sched.band_mask(
       u_sched.queue_r[u_sched.rd_ptr_r].band
   )) == (u_sched.load_mask & enabled_r)));
+  // Only a disable may replace a commit that is still pending
   a_one_pending_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmt_store |-> !cmt_pend_r[cmt_ch]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cmt_store || cmt_now) && cmt_r.kind != CMT_DISABLE |-> !cmt_pend_r[cmt_ch]);
   a_cmt_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmt_store |-> !(iss_valid && iss_ch == cmt_ch));

@@ -83,6 +83,7 @@ module tb_time;
   logic                            cmt_ready;
   logic                            cmt_done_valid;
   logic [CH_W-1:0]                 cmt_done_ch;
+  logic [GEN_W-1:0]                cmt_done_gen;
   logic [NUM_CH-1:0]               ch_enabled;
   logic                            meas_arm;
   logic [SC_W-1:0]                 meas_sc;
@@ -189,6 +190,7 @@ module tb_time;
     .i_cmt_ready     (cmt_ready),
     .i_cmt_done_valid(cmt_done_valid),
     .i_cmt_done_ch   (cmt_done_ch),
+    .i_cmt_done_gen  (cmt_done_gen),
     .i_ch_enabled    (ch_enabled),
     .o_meas_arm      (meas_arm),
     .o_meas_sc       (meas_sc),
@@ -406,13 +408,15 @@ module tb_time;
     end
   end
 
-  // Tracking stand-in: accepts commits, reports done after a delay
+  // Tracking stand-in: accepts commits, reports done after a delay, with the
+  // generation of the commit it answers
   trk_cmt_t cmt_log[$];
   int       cmt_done_delay = 20;
   bit       cmt_auto_done = 1;
   int       done_due[$];
   logic [CH_W-1:0] done_ch_q[$];
   cmt_kind_e done_kind_q[$];
+  logic [GEN_W-1:0] done_gen_q[$];
 
   assign cmt_ready = rst_n;
 
@@ -421,12 +425,16 @@ module tb_time;
       ch_enabled <= '0;
       cmt_done_valid <= 1'b0;
       cmt_done_ch <= '0;
+      cmt_done_gen <= '0;
       done_due.delete();
+      done_gen_q.delete();
       done_ch_q.delete();
       done_kind_q.delete();
     end else begin
       cmt_done_valid <= 1'b0;
-      if (verbose && cmt_done_valid) $display("[%0d] done ch %0d", cycle, cmt_done_ch);
+      if (verbose && cmt_done_valid) begin
+        $display("[%0d] done ch %0d gen %0d", cycle, cmt_done_ch, cmt_done_gen);
+      end
       if (cmt_valid && cmt_ready) begin
         if (verbose) $display("[%0d] commit kind %0d ch %0d gen %0d", cycle, cmt.kind, cmt.ch, cmt.gen);
         cmt_log.push_back(cmt);
@@ -434,12 +442,15 @@ module tb_time;
           done_due.push_back(int'(cycle) + cmt_done_delay);
           done_ch_q.push_back(cmt.ch);
           done_kind_q.push_back(cmt.kind);
+          done_gen_q.push_back(cmt.gen);
         end
       end
       if (done_due.size() > 0 && done_due[0] <= cycle) begin
         void'(done_due.pop_front());
         cmt_done_valid <= 1'b1;
         cmt_done_ch <= done_ch_q[0];
+        cmt_done_gen <= done_gen_q[0];
+        void'(done_gen_q.pop_front());
         if (done_kind_q[0] == CMT_START) ch_enabled[done_ch_q[0]] <= 1'b1;
         if (done_kind_q[0] == CMT_DISABLE) ch_enabled[done_ch_q[0]] <= 1'b0;
         void'(done_ch_q.pop_front());
@@ -694,6 +705,8 @@ module tb_time;
       "reset": test_reset();
       "meas": test_meas();
       "corr": test_corr();
+      "cancel": test_cancel();
+      "reserved": test_reserved();
       default: check(0, {"unknown test ", name});
     endcase
 

@@ -286,13 +286,23 @@ task automatic job_ctrl_handoff(input int ch);
                    | (32'(ch) << JOB_CTRL_HANDOFF_CH_LSB));
 endtask
 
+// A done from the tracking stand-in for the last commit it took for the channel
 task automatic manual_done(input int ch);
+  logic [GEN_W-1:0] gen;
+  gen = '0;
+  foreach (cmt_log[k]) if (cmt_log[k].ch == CH_W'(ch)) gen = cmt_log[k].gen;
+  manual_done_gen(ch, gen);
+endtask
+
+task automatic manual_done_gen(input int ch, input logic [GEN_W-1:0] gen);
   @(negedge clk);
   force cmt_done_valid = 1'b1;
   force cmt_done_ch = CH_W'(ch);
+  force cmt_done_gen = gen;
   @(negedge clk);
   release cmt_done_valid;
   release cmt_done_ch;
+  release cmt_done_gen;
 endtask
 
 task automatic test_commit();
@@ -911,4 +921,159 @@ task automatic test_corr();
   check_record(32'h0009_0000, bytes, "correlation record");
   rd(REG_STATUS, value);
   check(value[ST_RING_DROP], "drop status");
+endtask
+
+// A start far ahead is cancelled, and a hand-off start is replaced by the
+// false-alarm disable. The done of the replaced start must not clear pending.
+task automatic test_cancel();
+  logic [31:0] value;
+  logic [GEN_W-1:0] start_gen;
+  acq_result_t r;
+  wait_sweep();
+  cmt_auto_done = 0;
+
+  // Host start 2^40 samples ahead, so gnl_trk keeps it pending
+  wr(ch_reg(1, CH_START_LO), sc[31:0]);
+  wr(ch_reg(1, CH_START_HI), sc[63:32] + 32'h100);
+  wr(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT);
+  check(cmt_log[$].kind == CMT_START && cmt_log[$].ch == 1, "far start sent");
+  start_gen = cmt_log[$].gen;
+  tick(50);
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT], "far start pending");
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT, 13'(1) << RF_PENDING,
+                 "plain disable refused while pending");
+
+  // The cancel goes out as a disable with the next generation
+  wr(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
+  check(cmt_log[$].kind == CMT_DISABLE && cmt_log[$].ch == 1 && cmt_log[$].gen == start_gen + 1'b1,
+        "cancel sends a disable with the next generation");
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT], "pending after the cancel");
+
+  // A done for the replaced start leaves the channel pending and raises nothing
+  wr(REG_STATUS, 32'(1) << ST_CMT_DONE);
+  manual_done_gen(1, start_gen);
+  tick(5);
+  rd(ch_reg(1, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT], "a done for the replaced start keeps the channel pending");
+  rd(REG_STATUS, value);
+  check(!value[ST_CMT_DONE], "no CMT_DONE for the replaced start");
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_COMMIT_NCO_BIT, 13'(1) << RF_PENDING,
+                 "still pending after the stale done");
+
+  // The done of the disable clears it
+  manual_done_gen(1, start_gen + 1'b1);
+  tick(5);
+  rd(ch_reg(1, CH_STATE), value);
+  check(!value[CH_STATE_PENDING_BIT], "the disable's done clears pending");
+  check(value[CH_STATE_GEN_LSB+:4] == 4'(start_gen + 1'b1)
+        && value[CH_STATE_KIND_LSB+:2] == 2'(CMT_DISABLE), "generation and kind after cancel");
+  rd(REG_STATUS, value);
+  check(value[ST_CMT_DONE], "CMT_DONE for the disable");
+  cmt_auto_done = 1;
+  start_channel(1);
+  check(cmt_log[$].kind == CMT_START && cmt_log[$].gen == start_gen + 2'd2, "channel free again");
+  wait_not_pending(1);
+
+  // Hand-off start far ahead on channel 2, then a false alarm
+  cmt_auto_done = 0;
+  wr(REG_JOB_TIMING, 32'h0064_0001);
+  submit_job(70, 1, 2);
+  run_jobs(1, 0);
+  r = make_result(issued[$].index, 70, 1, 3);
+  send_result(r);
+  begin
+    start_req_t s;
+    s = '0;
+    s.job = issued[$].index;
+    s.ch = 2;
+    s.start_sc = sc + 64'h100_0000_0000;
+    send_start(s);
+  end
+  tick(40);
+  check(cmt_log[$].kind == CMT_START && cmt_log[$].ch == 2, "hand-off start sent");
+  start_gen = cmt_log[$].gen;
+  send_confirm(issued[$].index, 0);
+  tick(20);
+  check(cmt_log[$].kind == CMT_DISABLE && cmt_log[$].ch == 2 && cmt_log[$].gen == start_gen + 1'b1,
+        "false alarm sends a disable while the start is pending");
+  manual_done_gen(2, start_gen);
+  tick(5);
+  rd(ch_reg(2, CH_STATE), value);
+  check(value[CH_STATE_PENDING_BIT], "hand-off channel pending until the disable is done");
+  manual_done_gen(2, start_gen + 1'b1);
+  tick(5);
+  rd(ch_reg(2, CH_STATE), value);
+  check(!value[CH_STATE_PENDING_BIT], "hand-off channel free after the disable's done");
+  cmt_auto_done = 1;
+endtask
+
+typedef struct {
+  logic [15:0] addr;
+  logic [31:0] mask;
+} reg_mask_t;
+
+// Read-write registers keep their field bits only
+task automatic test_reserved();
+  reg_mask_t regs[$];
+  logic [31:0] value;
+  wait_sweep();
+
+  // Field masks typed from the register tables
+  regs.push_back('{REG_CTRL, 32'h0000_0003});
+  regs.push_back('{REG_IRQ_MASK, 32'h0001_FFFF});
+  for (int band = 0; band < 2; band++) begin
+    regs.push_back('{REG_FE_BASE + 16'(band) * REG_FE_STRIDE + FE_CFG0, 32'hFF01_7FFF});
+    regs.push_back('{REG_FE_BASE + 16'(band) * REG_FE_STRIDE + FE_CFG1, 32'h00FF_FFFF});
+    regs.push_back('{REG_IMIT_BASE + 16'(band) * REG_IMIT_STRIDE + IMIT_CFG0, 32'hFF0F_FF1F});
+    regs.push_back('{REG_IMIT_BASE + 16'(band) * REG_IMIT_STRIDE + IMIT_CFG1, 32'h0000_01FF});
+    regs.push_back('{REG_IMIT_BASE + 16'(band) * REG_IMIT_STRIDE + IMIT_NOTCH_INIT, 32'hFFFF_FFFF});
+  end
+  regs.push_back('{REG_DEC_L1_TRK, 32'hFF1F_FFFF});
+  regs.push_back('{REG_DEC_L1_ACQ, 32'hFF1F_FFFF});
+  regs.push_back('{REG_DEC_L5_TRK, 32'hFF1F_FFFF});
+  regs.push_back('{REG_CMEM_ADDR, 32'h0000_0FFF});
+  regs.push_back('{REG_JOB_CTRL, 32'h007F_0F1F});
+  regs.push_back('{REG_JOB_TAG, 32'h0000_FFFF});
+  regs.push_back('{REG_JOB_CODE_POLY, 32'h3FFF_3FFF});
+  regs.push_back('{REG_JOB_CODE_INIT, 32'h3FFF_3FFF});
+  regs.push_back('{REG_JOB_CODE_LEN, 32'h3FFF_3FFF});
+  regs.push_back('{REG_JOB_CODE_CTRL, 32'h0FFF_03FF});
+  regs.push_back('{REG_JOB_CENTRE_RATE, 32'hFFFF_FFFF});
+  regs.push_back('{REG_JOB_BINS, 32'h7FFF_7FFF});
+  regs.push_back('{REG_JOB_DWELL, 32'h071F_777F});
+  regs.push_back('{REG_JOB_ALPHA, 32'h0000_FFFF});
+  regs.push_back('{REG_JOB_TIMING, 32'hFFFF_FFFF});
+  regs.push_back('{ring_reg(1, RING_ADDR), 32'hFFFF_FFC0});
+  regs.push_back('{ring_reg(1, RING_RP), 32'h0000_0001});
+  for (int ch = 0; ch < NUM_CH; ch += 5) begin
+    regs.push_back('{ch_reg(ch, CH_TAP01), 32'h03FF_03FF});
+    regs.push_back('{ch_reg(ch, CH_TAP23), 32'h03FF_03FF});
+    regs.push_back('{ch_reg(ch, CH_TAP45), 32'h03FF_03FF});
+    regs.push_back('{ch_reg(ch, CH_TAP6), 32'h0003_03FF});
+    regs.push_back('{ch_reg(ch, CH_CODE_POLY), 32'h3FFF_3FFF});
+    regs.push_back('{ch_reg(ch, CH_CODE_INIT), 32'h3FFF_3FFF});
+    regs.push_back('{ch_reg(ch, CH_CODE_LEN), 32'h3FFF_3FFF});
+    regs.push_back('{ch_reg(ch, CH_CODE_CTRL), 32'h0FFF_03FF});
+    regs.push_back('{ch_reg(ch, CH_LOOP_PLL), 32'hFFFF_FFFF});
+    regs.push_back('{ch_reg(ch, CH_LOOP_FD), 32'hFFFF_FFFF});
+    regs.push_back('{ch_reg(ch, CH_LOOP_CTRL), 32'h001F_FFFF});
+    regs.push_back('{ch_reg(ch, CH_CARR_RATE), 32'hFFFF_FFFF});
+    regs.push_back('{ch_reg(ch, CH_START_HI), 32'hFFFF_FFFF});
+  end
+
+  // All ones keep the fields, reserved bits alone read as zero
+  foreach (regs[k]) begin
+    wr(regs[k].addr, 32'hFFFF_FFFF);
+    rd_check(regs[k].addr, regs[k].mask, $sformatf("all ones at 0x%04h", regs[k].addr));
+    wr(regs[k].addr, ~regs[k].mask);
+    rd_check(regs[k].addr, 32'h0, $sformatf("reserved bits at 0x%04h", regs[k].addr));
+  end
+
+  // Reserved bits never reach a field
+  wr(REG_FE_BASE + FE_CFG0, 32'h00FE_8000);
+  check(fe_cfg[BAND_L1] == '0, "FE_CFG0 reserved bits reach no field");
+  wr(ch_reg(0, CH_TAP6), 32'hFFFC_FC00 | 32'h0000_0100);
+  rd_check(ch_reg(0, CH_TAP6), 32'h0000_0100, "CH_TAP6 keeps tap 6 only");
 endtask

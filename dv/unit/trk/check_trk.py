@@ -11,7 +11,8 @@ import trk_model as tm
 
 
 def parse(path):
-    dumps, meas, events = {}, [], {"DONE": [], "LATE": 0, "DROP": 0, "OVERRUN": 0, "MEASDONE": 0}
+    dumps, meas, events = {}, [], {"DONE": [], "DONE_GEN": {}, "LATE": 0, "DROP": 0, "OVERRUN": 0,
+                                   "MEASDONE": 0}
     with open(path) as f:
         for line in f:
             w = line.split()
@@ -29,6 +30,7 @@ def parse(path):
                 meas.append(dict(zip(keys, v)))
             elif w[0] == "DONE":
                 events["DONE"].append(int(w[1]))
+                events["DONE_GEN"].setdefault(int(w[1]), []).append(int(w[3]))
             elif w[0] in ("LATE", "DROP", "OVERRUN", "MEASDONE"):
                 events[w[0]] += 1
     return dumps, meas, events
@@ -70,6 +72,9 @@ def main():
         got = events["DONE"].count(int(ch))
         if got != n:
             errors.append(f"ch {ch}: {got} commit completions, expected {n}")
+        gens = events["DONE_GEN"].get(int(ch), [])
+        if got == n and gens != exp["done_gen"][ch]:
+            errors.append(f"ch {ch}: completions carry generations {gens}, expected {exp['done_gen'][ch]}")
 
     for chk in e["checks"]:
         errors += CHECKS[chk["kind"]](chk, exp, dumps, meas)
@@ -164,7 +169,21 @@ def extra_stale(exp, dumps, meas):
     return errs
 
 
-EXTRA = {"split": extra_split, "el_smooth": extra_el, "stale_upd": extra_stale}
+def extra_cancel(exp, dumps, meas):
+    """Rules of the spec that hold whatever the model says."""
+    errs = []
+    if dumps.get(1):
+        errs.append(f"ch 1: the cancelled start still ran, {len(dumps[1])} dumps")
+    if exp["done_gen"].get("1") != [2]:
+        errs.append(f"ch 1: the model expects completions {exp['done_gen'].get('1')}, the rule is one, gen 2")
+    if exp["done_gen"].get("0") != [1, 3]:
+        errs.append(f"ch 0: the model expects completions {exp['done_gen'].get('0')}, the rule is gens 1 and 3")
+    if len(dumps.get(0, [])) != 1:
+        errs.append(f"ch 0: {len(dumps.get(0, []))} dumps, the disable should stop it after one")
+    return errs
+
+
+EXTRA = {"split": extra_split, "el_smooth": extra_el, "stale_upd": extra_stale, "cancel": extra_cancel}
 
 if __name__ == "__main__":
     sys.exit(main())

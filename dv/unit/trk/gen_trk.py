@@ -338,11 +338,12 @@ def run(args):
 
     end = max(a[0] for a in arrivals) + 400
     sc.write(end)
-    expected = {"dumps": {}, "meas": [], "done": {}}
+    expected = {"dumps": {}, "meas": [], "done": {}, "done_gen": {}}
     for ch, m in models.items():
         expected["dumps"][ch] = [d for k, d in enumerate(m.dumps) if (ch, k) not in dropped]
         expected["meas"].extend(m.meas)
         expected["done"][ch] = len(m.done)
+        expected["done_gen"][ch] = list(m.done)
     expected["epochs"] = {ch: m.epochs for ch, m in models.items()}
     if getattr(args, "same_signal", False):
         expected["el_float"] = float_discriminator(bands[0], started, models)

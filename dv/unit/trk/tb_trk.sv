@@ -24,6 +24,7 @@ module tb_trk;
   logic                      cmt_ready;
   logic                      cmt_done_valid;
   logic      [     CH_W-1:0] cmt_done_ch;
+  logic      [    GEN_W-1:0] cmt_done_gen;
   logic                      upd_valid;
   nco_upd_t                  upd;
   logic                      upd_ready;
@@ -62,6 +63,7 @@ module tb_trk;
       .o_cmt_ready     (cmt_ready),
       .o_cmt_done_valid(cmt_done_valid),
       .o_cmt_done_ch   (cmt_done_ch),
+      .o_cmt_done_gen  (cmt_done_gen),
       .i_upd_valid     (upd_valid),
       .i_upd           (upd),
       .o_upd_ready     (upd_ready),
@@ -304,7 +306,7 @@ module tb_trk;
                 meas.carr_rate, meas.code_rate, meas.ms_count);
       end
       if (meas_done) $fwrite(out_fd, "MEASDONE %0d\n", cycle);
-      if (cmt_done_valid) $fwrite(out_fd, "DONE %0d %0d\n", cmt_done_ch, cycle);
+      if (cmt_done_valid) $fwrite(out_fd, "DONE %0d %0d %0d\n", cmt_done_ch, cycle, cmt_done_gen);
       if (overrun != '0) $fwrite(out_fd, "OVERRUN %0d %0d\n", overrun, cycle);
       if (late_upd) $fwrite(out_fd, "LATE %0d\n", cycle);
       if (dump_drop) $fwrite(out_fd, "DROP %0d\n", cycle);

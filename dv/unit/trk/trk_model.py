@@ -74,15 +74,18 @@ class Channel:
         self.pending_upd = None
         self.owed = 0
 
-    # Pending configuration, as written between two services
+    # Pending configuration, as written between two services. A disable
+    # replaces whatever commit is pending, and on an idle channel it completes
+    # at once and drops a start that still waits for its pair.
     def commit(self, kind, gen, cfg=None, nco=None, start_sc=0):
         if kind == CMT_START or self.enabled:
             self.pending_cmt = dict(kind=kind, gen=gen, cfg=cfg, nco=nco, start_sc=start_sc)
             return "pending"
         self.gen = gen
+        self.pending_cmt = None
         self.pending_upd = None
         self.owed = 0
-        self.done.append(None)
+        self.done.append(gen)
         return "done"
 
     def update(self, gen, carr_rate, code_rate):
@@ -121,7 +124,7 @@ class Channel:
         if cmt is not None and cmt["kind"] == CMT_START and sc >= cmt["start_sc"]:
             self._start(cmt)
             self.pending_cmt = None
-            self.done.append(sc)
+            self.done.append(cmt["gen"])
             cmt = None
         elif cmt is not None and cmt["kind"] == CMT_DISABLE:
             if meas_sc is not None and sc == meas_sc:
@@ -131,7 +134,7 @@ class Channel:
             self.pending_cmt = None
             self.pending_upd = None
             self.owed = 0
-            self.done.append(sc)
+            self.done.append(cmt["gen"])
             return
         if not self.enabled:
             return
@@ -254,7 +257,7 @@ class Channel:
             if cfg_cmt or nco_cmt:
                 self.gen = cmt["gen"]
                 self.pending_cmt = None
-                self.done.append(sc)
+                self.done.append(cmt["gen"])
             self.cfg = dict(cfg_new)
             self.ms_count = (self.ms_count + 1) & M32
             self.partial = 0

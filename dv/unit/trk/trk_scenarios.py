@@ -198,6 +198,39 @@ def configure(args):
             host(pair_cycle(0, n) - 200, "CMT", fields,
                  lambda m=models[ch], nco=nco, L=L, n=n: m.commit(tm.CMT_START, 3, cfg_dict(DEFAULT_TAPS, L), nco, n * 20))
         args.extra_traffic = traffic
+    elif s == "cancel":
+        # Channel 1 gets a start far ahead that a disable withdraws, and channel 0
+        # an NCO commit that a disable replaces before its epoch
+        args.l1 = 2
+        args.ms = 5
+        args.active_l1 = 1
+
+        def traffic(sc, models, chans, started, host, pair_cycle, period, n_pairs):
+            info, sp0, params = started[0]
+            other = chans[1]
+            L = len(other["code"])
+            r1 = rate_word(other["rate"])
+            c1 = carr_word(other["fd"])
+            start_pair = sp0 + 1500
+            fields = cmt_fields(tm.CMT_START, 1, 1, DEFAULT_TAPS, L, c1, r1, 0, 0, 20 * start_pair)
+            nco = nco_dict(c1, r1, 0, 0)
+            host(pair_cycle(0, sp0 + 200) + 10, "CMT", fields,
+                 lambda m=models[1], n=nco, L=L, p=start_pair:
+                 m.commit(tm.CMT_START, 1, cfg_dict(DEFAULT_TAPS, L), n, 20 * p))
+            fields = cmt_fields(tm.CMT_DISABLE, 1, 2, DEFAULT_TAPS, L)
+            host(pair_cycle(0, sp0 + 400) + 10, "CMT", fields,
+                 lambda m=models[1]: m.commit(tm.CMT_DISABLE, 2))
+
+            r0 = rate_word(info["rate"] * (1 + 1e-4))
+            c0 = carr_word(info["fd"])
+            fields = cmt_fields(tm.CMT_NCO, 0, 2, DEFAULT_TAPS, len(info["code"]), c0, r0)
+            nco = nco_dict(c0, r0, 0, 0)
+            host(pair_cycle(0, sp0 + 3000) + 10, "CMT", fields,
+                 lambda m=models[0], n=nco: m.commit(tm.CMT_NCO, 2, None, n))
+            fields = cmt_fields(tm.CMT_DISABLE, 0, 3, DEFAULT_TAPS, len(info["code"]))
+            host(pair_cycle(0, sp0 + 3001) + 10, "CMT", fields,
+                 lambda m=models[0]: m.commit(tm.CMT_DISABLE, 3))
+        args.extra_traffic = traffic
     elif s == "sched8":
         args.l1 = 4
         args.l5 = 4
