@@ -159,7 +159,7 @@ def main():
             if line:
                 known.add(line.split()[0])
 
-    build_root = pathlib.Path(args.build)
+    build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:

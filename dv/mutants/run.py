@@ -90,7 +90,7 @@ def main():
     rows = [r for r in load_rows() if r["unit"] in active]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids]
-    build = pathlib.Path(args.build)
+    build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     passed = failed = 0
