@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import pathlib
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -80,7 +82,32 @@ def run_other(test, work, log, timeout, template):
     return run(cmd, work, log, timeout)
 
 
-def run_one(test, build_root, extra_defines, coverage, sim_cmd=None):
+def build_key(test, extra_defines, coverage):
+    return (test["top"], test["filelist"], test.get("vflags", ""), tuple(extra_defines), coverage)
+
+
+def build_dir(build_root, key):
+    digest = hashlib.sha1(repr(key).encode()).hexdigest()[:12]
+    return build_root / "_builds" / f"{key[0]}-{digest}"
+
+
+def build_one(key, build_root, timeout):
+    """Build one testbench binary, shared by every test with the same sources and flags."""
+    top, filelist, vflags, defines, coverage = key
+    work = build_dir(build_root, key)
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "build.log"
+    log.write_text("")
+    cmd = VERILATOR + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim",
+                       "-F", str(ROOT / filelist)]
+    cmd += shlex.split(vflags)
+    cmd += [f"+define+{d}" for d in defines]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    return key, run(cmd, work, log, timeout) == 0
+
+
+def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
@@ -105,16 +132,20 @@ def run_one(test, build_root, extra_defines, coverage, sim_cmd=None):
             ok = run(chk, work, log, env_timeout) == 0
         return name, ok, "" if ok else f"exit {rc}, see {log}", time.time() - start
 
-    cmd = VERILATOR + ["--top-module", test["top"], "-Mdir", str(work / "obj"),
-                       "-o", "sim", "-F", str(ROOT / test["filelist"])]
-    cmd += shlex.split(test.get("vflags", ""))
-    cmd += [f"+define+{d}" for d in extra_defines]
-    if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
-    if run(cmd, work, log, env_timeout) != 0:
+    if not builds.get(build_key(test, extra_defines, coverage)):
         return name, False, "build failed", time.time() - start
+    shared = build_dir(build_root, build_key(test, extra_defines, coverage)) / "obj"
+    binary = shared / "sim"
 
-    sim = [str(work / "obj" / "sim")] + shlex.split(test.get("plusargs", ""))
+    # Check scripts that start more runs of the binary find it at obj/sim
+    link = work / "obj"
+    if link.is_symlink():
+        link.unlink()
+    elif link.exists():
+        shutil.rmtree(link)
+    link.symlink_to(shared)
+
+    sim = [str(binary)] + shlex.split(test.get("plusargs", ""))
     if coverage:
         sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
     rc = run(sim, work, log, env_timeout)
@@ -162,8 +193,18 @@ def main():
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     results = []
+    builds = {}
+    if not args.sim_cmd:
+        keys = sorted({build_key(t, args.define, args.coverage) for t in tests})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+            for key, ok in pool.map(lambda k: build_one(k, build_root, 3600), keys):
+                builds[key] = ok
+                if not ok:
+                    print(f"build failed: {key[0]} {key[2]}, see {build_dir(build_root, key) / 'build.log'}",
+                          flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage, args.sim_cmd) for t in tests]
+        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage, args.sim_cmd, builds)
+                   for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, reason, secs = fut.result()
             tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
