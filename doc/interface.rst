@@ -319,10 +319,10 @@ commit commands of ``CH_CMD``.
 ======  ==================  ====  ==========  ==============================================================================================================
 Offset  Name                Type  Reset       Fields
 ======  ==================  ====  ==========  ==============================================================================================================
-0x00    CH_TAP01            RW    0x03800300  [9:0] tap_off[0], [25:16] tap_off[1]
-0x04    CH_TAP23            RW    0x00000380  [9:0] tap_off[2], [25:16] tap_off[3]
-0x08    CH_TAP45            RW    0x00800080  [9:0] tap_off[4], [25:16] tap_off[5]
-0x0C    CH_TAP6             RW    0x00000100  [9:0] tap_off[6], [16] rec_corr, [17] rec_meas
+0x00    CH_TAP01            RW    0x00800100  [9:0] tap_off[0], [25:16] tap_off[1]
+0x04    CH_TAP23            RW    0x00000080  [9:0] tap_off[2], [25:16] tap_off[3]
+0x08    CH_TAP45            RW    0x03800380  [9:0] tap_off[4], [25:16] tap_off[5]
+0x0C    CH_TAP6             RW    0x00000300  [9:0] tap_off[6], [16] rec_corr, [17] rec_meas
 0x10    CH_CODE_POLY        RW    0           [13:0] poly_a, [29:16] poly_b
 0x14    CH_CODE_INIT        RW    0           [13:0] init_a, [29:16] init_b
 0x18    CH_CODE_LEN         RW    0x03FF0000  [13:0] len_a, [29:16] code_len
@@ -353,9 +353,12 @@ Offset  Name                Type  Reset       Fields
 
 The shadow words are not reset by the register reset itself. After a core
 reset an internal sweep writes the reset values above into every channel. A
-tap offset is a 10-bit two's complement number of 1/256 chip (0x380 is -128,
-half a chip early), so the reset taps 0 to 6 lie at -1, -0.5, -0.5, 0, +0.5,
-+0.5 and +1 chip. Early and late sit half a chip from prompt, and the
+tap offset is a 10-bit two's complement number of 1/256 chip, added to the
+prompt code phase. A positive offset reads the code ahead of prompt, so the
+early tap has a positive offset and the late tap a negative one. For example,
+0x080 is +128 and puts tap 2 half a chip early, while 0x380 is -128 and puts
+tap 4 half a chip late. The reset taps 0 to 6 lie at +1, +0.5, +0.5, 0, -0.5,
+-0.5 and -1 chip. Early and late sit half a chip from prompt, and the
 multipath taps 1 and 5 start on top of them, so the host moves those two
 before it relies on the multipath monitor. ``CH_STAT_*``
 reads fetch ``ch_status_t`` from the loop engine through its status port at
@@ -398,8 +401,8 @@ The checks made on a command, in terms of the REFUSE causes, are:
 
 * every command: RESERVED if a job holds the channel, BAD_CMD if more than
   one bit is set, PENDING if a commit is still pending (CANCEL excepted),
-* COMMIT_CFG and START: SPACING unless the early tap (tap 2) lies 13 to 256
-  (0.05 to 1 chip) before prompt, the late tap (tap 4) 13 to 256 after it, the
+* COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to +256
+  (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to -13, the
   prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5 and 6 lie
   within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230,
 * START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the command

@@ -162,6 +162,8 @@ Taps and chip weights
 
 Each of the seven taps has an offset tap_off[t] (signed, 1/256 chip, relative
 to prompt), clamped to -256..256. Taps 2, 3 and 4 are early, prompt and late.
+A tap reads the code at the prompt phase plus its offset, so a positive offset
+is early (ahead of prompt) and a negative one is late.
 Taps 0, 1, 5 and 6 serve the multipath monitor and are always zero with
 EN_MPMON = 0.
 

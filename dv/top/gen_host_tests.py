@@ -89,10 +89,10 @@ class Script:
 
     def stage_channel(self, ch, code_len=1023):
         code = acq.ca_code_cfg(1 + ch)
-        self.write(f"CH_TAP01_{ch}", tap_word(-256, -128))
-        self.write(f"CH_TAP23_{ch}", tap_word(-128, 0))
-        self.write(f"CH_TAP45_{ch}", tap_word(128, 128))
-        self.write(f"CH_TAP6_{ch}", 256)
+        self.write(f"CH_TAP01_{ch}", tap_word(256, 128))
+        self.write(f"CH_TAP23_{ch}", tap_word(128, 0))
+        self.write(f"CH_TAP45_{ch}", tap_word(-128, -128))
+        self.write(f"CH_TAP6_{ch}", tap_word(-256, 0))
         self.write(f"CH_CODE_POLY_{ch}", code["poly_a"] | (code["poly_b"] << 16))
         self.write(f"CH_CODE_INIT_{ch}", code["init_a"] | (code["init_b"] << 16))
         self.write(f"CH_CODE_LEN_{ch}", code["len_a"] | (code_len << 16))
@@ -159,10 +159,11 @@ def refusals(s, params, div):
     # Tap and code checks on channel 1
     ch = 1
     s.stage_channel(ch)
-    for word, value in (("CH_TAP23", tap_word(-12, 0)), ("CH_TAP23", tap_word(-257, 0)),
-                        ("CH_TAP23", tap_word(-128, 1)), ("CH_TAP45", tap_word(12, 128)),
-                        ("CH_TAP45", tap_word(300, 128)), ("CH_TAP01", tap_word(-257, -128)),
-                        ("CH_TAP6", 257)):
+    for word, value in (("CH_TAP23", tap_word(12, 0)), ("CH_TAP23", tap_word(257, 0)),
+                        ("CH_TAP23", tap_word(-128, 0)), ("CH_TAP23", tap_word(128, 1)),
+                        ("CH_TAP45", tap_word(-12, -128)), ("CH_TAP45", tap_word(-300, -128)),
+                        ("CH_TAP45", tap_word(128, -128)), ("CH_TAP01", tap_word(257, 128)),
+                        ("CH_TAP6", tap_word(-257, 0))):
         s.write(f"{word}_{ch}", value)
         s.command(ch, COMMIT_CFG, RF["SPACING"])
         s.stage_channel(ch)
@@ -229,8 +230,8 @@ def commits(s, params, div):
     s.command(ch, START, RF["BAD_CMD"] | RF["MARGIN"])
 
     # A configuration commit then an NCO commit, each at the next code epoch
-    s.write(f"CH_TAP23_{ch}", tap_word(-64, 0))
-    s.write(f"CH_TAP45_{ch}", tap_word(64, 128))
+    s.write(f"CH_TAP23_{ch}", tap_word(64, 0))
+    s.write(f"CH_TAP45_{ch}", tap_word(-64, -128))
     s.command(ch, COMMIT_CFG)
     s.state(ch, pending=True, enabled=True)
     s.command(ch, COMMIT_NCO, RF["PENDING"])

@@ -9,7 +9,7 @@ import numpy as np
 
 import track_signal as sig
 
-TAPS = (-256, -128, -128, 0, 128, 128, 256)
+TAPS = (256, 128, 128, 0, -128, -128, -256)
 
 # Loop gains for a 15 Hz PLL, a 5 Hz FLL and a 1 Hz DLL at L1
 LOOP = dict(pll_k1=2625, pll_k2=13452, fll_k1=1312, dll_k1=66, alpha_log2=5, lock_thresh=32768)

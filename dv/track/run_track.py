@@ -44,7 +44,7 @@ def run_stream(stream):
 def textbook_jitter(truth):
     """Noncoherent early-minus-late power DLL jitter in chips, wide front end."""
     cn0 = 10 ** (truth["cn0"] / 10)
-    spacing = (truth["taps"][4] - truth["taps"][2]) / 256
+    spacing = (truth["taps"][2] - truth["taps"][4]) / 256
     bandwidth = truth["loop"]["dll_k1"] * SAMPLES_PER_MS / (2**28 * T_COHERENT)
     squaring = 1 + 2 / (T_COHERENT * cn0 * (2 - spacing))
     return math.sqrt(bandwidth / (2 * cn0) * spacing * squaring), spacing, bandwidth

@@ -27,8 +27,10 @@ def predict(loop, spacing, cn0_dbhz, ms, ramp, runs=2000, seed=1, code_start=0.0
     fll = 16 * loop["fll_k1"] / RATE_PER_HZ if loop["fll_en"] else 0.0
     dll = 16 * loop["dll_k1"] * TRACK_RATE / 2**32
 
-    # Noise of the early, prompt and late taps, correlated through the chip triangle
-    offsets = np.array([-spacing / 2, 0.0, spacing / 2])
+    # Early, prompt and late tap offsets, positive ahead of prompt
+    offsets = np.array([spacing / 2, 0.0, -spacing / 2])
+
+    # Tap noise, correlated through the chip triangle
     cov = triangle(offsets[:, None] - offsets[None, :])
     mix = np.linalg.cholesky(cov)
 
@@ -54,7 +56,7 @@ def predict(loop, spacing, cn0_dbhz, ms, ramp, runs=2000, seed=1, code_start=0.0
         data = bits[np.arange(runs), (k + bit_offset) // 20]
         carrier = data * loss * np.exp(2j * np.pi * (phase_err + freq_err * T / 2))
         noise = sigma * (mix @ (rng.standard_normal((3, runs)) + 1j * rng.standard_normal((3, runs))))
-        early, prompt, late = (triangle(code_err + offsets[j]) * carrier + noise[j] for j in range(3))
+        early, prompt, late = (triangle(code_err - offsets[j]) * carrier + noise[j] for j in range(3))
 
         # Both the carrier and the code phase run on for the millisecond
         phase_err = phase_err + freq_err * T

@@ -104,10 +104,10 @@ module gnl_time_chan
   // Shadow reset values
   function automatic logic [31:0] shadow_reset(input int unsigned word);
     unique case (word)
-      W_TAP01: return 32'h0380_0300;
-      W_TAP23: return 32'h0000_0380;
-      W_TAP45: return 32'h0080_0080;
-      W_TAP6:  return 32'h0000_0100;
+      W_TAP01: return 32'h0080_0100;
+      W_TAP23: return 32'h0000_0080;
+      W_TAP45: return 32'h0380_0380;
+      W_TAP6:  return 32'h0000_0300;
       W_LEN:   return 32'h03FF_0000;
       default: return 32'h0;
     endcase
@@ -314,8 +314,8 @@ module gnl_time_chan
   logic [SC_W-1:0] sc_margin_r;
 
   always_comb begin
-    taps_bad = !tap_in(staged_cfg.tap_off[2], -int'(TAP_SPACING_MAX), -int'(TAP_SPACING_MIN)) ||
-        !tap_in(staged_cfg.tap_off[4], int'(TAP_SPACING_MIN), int'(TAP_SPACING_MAX)) ||
+    taps_bad = !tap_in(staged_cfg.tap_off[2], int'(TAP_SPACING_MIN), int'(TAP_SPACING_MAX)) ||
+        !tap_in(staged_cfg.tap_off[4], -int'(TAP_SPACING_MAX), -int'(TAP_SPACING_MIN)) ||
         (staged_cfg.tap_off[3] != '0);
     if (EN_MPMON) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin

@@ -26,10 +26,10 @@ task automatic test_regs();
   rd_check(REG_JOB_TIMING, 32'h0064_0064, "JOB_TIMING reset");
   rd_check(ring_reg(2, RING_SIZE), 1, "RING_SIZE reset");
   rd_check(ring_reg(1, RING_CTRL), 0, "RING_CTRL reset");
-  rd_check(ch_reg(5, CH_TAP01), 32'h0380_0300, "CH_TAP01 reset");
-  rd_check(ch_reg(5, CH_TAP23), 32'h0000_0380, "CH_TAP23 reset");
-  rd_check(ch_reg(0, CH_TAP45), 32'h0080_0080, "CH_TAP45 reset");
-  rd_check(ch_reg(3, CH_TAP6), 32'h0000_0100, "CH_TAP6 reset");
+  rd_check(ch_reg(5, CH_TAP01), 32'h0080_0100, "CH_TAP01 reset");
+  rd_check(ch_reg(5, CH_TAP23), 32'h0000_0080, "CH_TAP23 reset");
+  rd_check(ch_reg(0, CH_TAP45), 32'h0380_0380, "CH_TAP45 reset");
+  rd_check(ch_reg(3, CH_TAP6), 32'h0000_0300, "CH_TAP6 reset");
   rd_check(ch_reg(2, CH_CODE_LEN), 32'h03FF_0000, "CH_CODE_LEN reset");
   rd_check(ch_reg(2, CH_CARR_RATE), 0, "CH_CARR_RATE reset");
   rd_check(ch_reg(1, CH_STATE), 0, "CH_STATE reset");
@@ -170,15 +170,19 @@ task automatic test_refusals();
   // BAD_CMD: two command bits
   expect_refusal(ch_reg(1, CH_CMD), 32'h3, 13'(1) << RF_BAD_CMD, "BAD_CMD two bits");
 
-  // SPACING: early tap only 5/256 chip from prompt, then a multipath tap beyond 1 chip
-  wr(ch_reg(2, CH_TAP23), 32'h0000_03FB);
+  // SPACING: early tap too close, late tap past a chip, multipath tap too far
+  wr(ch_reg(2, CH_TAP23), 32'h0000_0005);
   expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING early");
   wr(ch_reg(2, CH_TAP23), 32'h0000_0380);
-  wr(ch_reg(2, CH_TAP45), 32'h0080_0101);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING early sign");
+  wr(ch_reg(2, CH_TAP23), 32'h0000_0080);
+  wr(ch_reg(2, CH_TAP45), 32'h0380_02FF);
   expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING late");
-  wr(ch_reg(2, CH_TAP45), 32'h0120_0080);
+  wr(ch_reg(2, CH_TAP45), 32'h0380_0080);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING late sign");
+  wr(ch_reg(2, CH_TAP45), 32'h02E0_0380);
   expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING multipath");
-  wr(ch_reg(2, CH_TAP45), 32'h0080_0080);
+  wr(ch_reg(2, CH_TAP45), 32'h0380_0380);
 
   // CODE_LEN on a channel: zero and one past 10,230
   wr(ch_reg(2, CH_CODE_LEN), 32'h0000_0000);
@@ -192,7 +196,7 @@ task automatic test_refusals();
   // PENDING: hold the done back, then write again
   cmt_auto_done = 0;
   start_channel(0);
-  expect_refusal(ch_reg(0, CH_TAP01), 32'h0380_0300, 13'(1) << RF_PENDING, "PENDING shadow");
+  expect_refusal(ch_reg(0, CH_TAP01), 32'h0080_0100, 13'(1) << RF_PENDING, "PENDING shadow");
   expect_refusal(ch_reg(0, CH_CMD), 32'h2, 13'(1) << RF_PENDING, "PENDING command");
 
   // HANDOFF: pending channel, L5 channel, absent channel, enabled channel
@@ -314,10 +318,10 @@ task automatic test_commit();
   wait_sweep();
 
   // Shadow contents
-  wr(ch_reg(1, CH_TAP01), 32'h0390_0310);
-  wr(ch_reg(1, CH_TAP23), 32'h0000_03C0);
-  wr(ch_reg(1, CH_TAP45), 32'h0070_0040);
-  wr(ch_reg(1, CH_TAP6), 32'h0003_00F0);
+  wr(ch_reg(1, CH_TAP01), 32'h0070_00F0);
+  wr(ch_reg(1, CH_TAP23), 32'h0000_0040);
+  wr(ch_reg(1, CH_TAP45), 32'h0390_03C0);
+  wr(ch_reg(1, CH_TAP6), 32'h0003_0310);
   wr(ch_reg(1, CH_CODE_POLY), 32'h0204_03A6);
   wr(ch_reg(1, CH_CODE_INIT), 32'h03FF_03FF);
   wr(ch_reg(1, CH_CODE_CTRL), 32'h0000_00AA);
@@ -337,9 +341,9 @@ task automatic test_commit();
   wr(ch_reg(1, CH_CMD), 32'h1);
   last = cmt_log[$];
   check(last.kind == CMT_CFG && last.ch == 1 && last.gen == 1, "CFG commit kind and generation");
-  check(last.cfg.tap_off[0] == 10'h310 && last.cfg.tap_off[1] == 10'h390
-        && last.cfg.tap_off[2] == 10'h3C0 && last.cfg.tap_off[4] == 10'h040
-        && last.cfg.tap_off[5] == 10'h070 && last.cfg.tap_off[6] == 10'h0F0
+  check(last.cfg.tap_off[0] == 10'h0F0 && last.cfg.tap_off[1] == 10'h070
+        && last.cfg.tap_off[2] == 10'h040 && last.cfg.tap_off[4] == 10'h3C0
+        && last.cfg.tap_off[5] == 10'h390 && last.cfg.tap_off[6] == 10'h310
         && last.cfg.rec_corr && last.cfg.rec_meas && last.cfg.code_len == 14'd1023,
         "CFG commit fields");
   check(last.nco == '0 && last.start_sc == '0, "CFG commit carries no NCO");
@@ -371,7 +375,7 @@ task automatic test_commit();
   start_channel(1);
   last = cmt_log[$];
   check(last.kind == CMT_START && last.gen == 3, "START kind and generation");
-  check(last.nco.carr_rate == 32'h1111_1111 && last.cfg.tap_off[2] == 10'h3C0, "START fields");
+  check(last.nco.carr_rate == 32'h1111_1111 && last.cfg.tap_off[2] == 10'h040, "START fields");
   wait_not_pending(1);
   check(ch_enabled[1], "channel enabled after start");
 
@@ -600,7 +604,7 @@ task automatic test_handoff();
   rd(ch_reg(2, CH_STATE), value);
   check(value[CH_STATE_RESERVED_BIT] && value[CH_STATE_JOB_LSB+:3] == 3'd0, "reserved by job 0");
   expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "second job on the channel");
-  wr(ch_reg(2, CH_TAP01), 32'h0380_0300);
+  wr(ch_reg(2, CH_TAP01), 32'h0080_0100);
 
   // First attempt: verified, started, then the loop reports no lock
   run_jobs(1, 0);
@@ -885,7 +889,7 @@ task automatic test_corr();
   byte unsigned bytes[64];
   wait_sweep();
   ring_setup(RING_CORR, 32'h0009_0000, 1);
-  wr(ch_reg(1, CH_TAP6), 32'h0001_0100);
+  wr(ch_reg(1, CH_TAP6), 32'h0001_0300);
   wr(ch_reg(1, CH_CMD), 32'h1);
   wait_not_pending(1);
   for (int k = 0; k < 4; k++) begin
