@@ -121,8 +121,8 @@ Results
    * - track_30dbhz (``make test-track_30dbhz``)
      - No cycle slip in 300 ms, RMS code error at most 0.05 chip and 1.5
        times the textbook jitter, at 30 dB-Hz and 20 Hz/s, FLL off
-     - 0 of 12 runs slip (largest carrier error 0.153 cycle), RMS code error
-       0.0089 chip, 0.23 times the textbook jitter
+     - 0 of 12 runs slip, RMS code error 0.0075 chip, 0.19 times the
+       textbook jitter
      - 1.1% of runs slip, RMS 0.0068 chip
      - pass
    * - track_30dbhz_fll (``make test-track_30dbhz_fll``)
@@ -133,11 +133,11 @@ Results
    * - track_dll_pullin (``make test-track_dll_pullin``)
      - At 45 dB-Hz, a channel started 0.3 chip ahead and one started 0.3
        chip behind must both end nearer the true code phase after 100 ms
-     - +0.300 to +0.379 chip and -0.300 to -0.382 chip
+     - +0.300 to +0.231 chip and -0.300 to -0.227 chip
      - +0.228 and -0.228 chip
-     - miss
+     - pass
 
-Two findings explain the misses.
+One finding explains the miss.
 
 The FLL assist of the example gains cannot hold phase lock at 30 dB-Hz with
 1 ms dumps. The frequency discriminator is so noisy there that the FLL kicks
@@ -147,21 +147,13 @@ floating-point model does the same, so this is a property of the
 configuration and not of the RTL. Weak-signal tracking needs the assist off
 once the PLL has locked, or a much narrower FLL.
 
-The DLL runs with positive feedback. By the tracking specification, tap 2
-correlates half a chip behind the prompt in code position, so its power
-exceeds that of tap 4 when the replica is ahead of the signal. The loop
-specification treats that same sign as a lagging replica and raises the code
-rate. In the pull-in test the discriminator (computed from the dumped taps)
-averaged +0.83 with the replica ahead and -0.87 with it behind, and both
-errors grew by about 0.0008 chip per millisecond, close to the rate at which a
-correct loop would shrink them. The target test still passes because of how
-it is built. In the model, the normalized discriminator slope at 30 dB-Hz
-drops from about 4 to about 0.56 per chip, because the noise enters the
-denominator, so the DLL's time constant grows to about 1.8 s. A run of 300 ms
-from the true phase then sees only the start of the drift, and the pooled RMS
-(0.0089 chip) is only a little above the model's 0.0068 chip. The model's
-steady-state jitter at 30 dB-Hz, with the loop the right way round, is about
-0.017 chip.
+The pull-in test was added because a run of 300 ms started at the true phase
+cannot show a DLL of the wrong sign. At 30 dB-Hz the normalized discriminator
+slope drops from about 4 to about 0.56 per chip, so the DLL's time constant
+grows to about 1.8 s and a drift barely starts within one run. The test did
+find such a fault: the host defaults once put the early tap at a negative
+offset, which gnl_trk reads behind the prompt, and both errors grew. The
+defaults and the spacing rule now put the early tap ahead of the prompt.
 
 The C/N0 that gnl_loop reports after 300 ms reads 23.7 to 29.1 dB-Hz. No run
 reaches bit sync in 300 ms (it needs about 32 bit transitions), so the 20 ms
