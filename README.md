@@ -130,7 +130,7 @@ found by a probe or by reasoning.
 | Formal proofs | Only the job-queue proof passes unbounded. The FIFO proof passes bounded at 40 solver steps and times out unbounded. The scheduler proof times out, the NCO proof reports a failure whose trace the tools cannot replay, and the epoch-latch proof is not written. The same properties pass as concurrent assertions in simulation (`fsva_*`). |
 | Top-level tracking | No top-level test yet runs a tracking channel end to end and compares its dumps and updates with the model. Tracking is checked bit for bit at unit level and against the targets in the tracking harness. |
 | Coverage | `make coverage` exists but has not been run to completion, so no line or branch figure is claimed. |
-| Second simulator | Some testbenches log values before reset and some wrapper assertions see unknown values in a four-state run, so `make test-poppy` does not pass everywhere yet. |
+| Second simulator | Some testbenches log values before reset and some wrapper assertions see unknown values in a four-state run, so `make test-sim2` does not pass everywhere yet. |
 | CI time | A full CI run takes far longer than the ten-minute aim, mostly the statistics and tracking trials and the top-level builds. |
 | Gate level | The synthesized netlist has not been simulated, the start from unknown values has not been checked on it, and the full-size netlists have not been proved equal to the RTL. |
 | Saturated dwell | No test drives an NC cell into saturation, so the record's saturated flag is untested. |
