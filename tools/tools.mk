@@ -60,8 +60,8 @@ synth-unit:
 # The same testbenches in Poppy, four-state, with assertions on
 POPPY_SIM = $(POPPY) sim -F {filelist} --top {top} --seed 1
 
-test-poppy:
-	@command -v $(POPPY) >/dev/null || { echo "test-poppy: $(POPPY) not found"; exit 1; }
+test-sim2:
+	@command -v $(POPPY) >/dev/null || { echo "test-sim2: $(POPPY) not found"; exit 1; }
 	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests-poppy --sim-cmd '$(POPPY_SIM)'
 
 # Layout, block by block at the sizes of syn/pnr/units.mk: synthesis, the
