@@ -102,7 +102,7 @@ def main():
 
     rows = []
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    next_id = len(existing) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
     for unit in args.units:
         lines = [l for l in candidate_lines(unit) if (str(l[0]), str(l[1])) not in taken]
