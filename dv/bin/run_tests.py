@@ -107,6 +107,21 @@ def build_one(key, build_root, timeout):
     return key, run(cmd, work, log, timeout) == 0
 
 
+def script(text):
+    """A gen= or check= command, with python3 and repository paths made absolute."""
+    words = [sys.executable if w == "python3" else w for w in shlex.split(text)]
+    return [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in words]
+
+
+def verdict(test, work, log, rc, timeout):
+    """A test passes on exit 0 with TEST PASSED and no TEST FAILED, and then its check."""
+    text = log.read_text()
+    ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    if "check" in test and ok:
+        ok = run(script(test["check"]), work, log, timeout) == 0
+    return ok
+
+
 def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None):
     name = test["name"]
     work = build_root / name
@@ -117,24 +132,18 @@ def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None
     env_timeout = int(test.get("timeout", "1200"))
 
     if "gen" in test:
-        gen = [sys.executable if w == "python3" else w for w in shlex.split(test["gen"])]
-        gen = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in gen]
-        if run(gen, work, log, env_timeout) != 0:
+        if run(script(test["gen"]), work, log, env_timeout) != 0:
             return name, False, "generator failed", time.time() - start
 
     if sim_cmd:
         rc = run_other(test, work, log, env_timeout, sim_cmd)
-        text = log.read_text()
-        ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-        if "check" in test and ok:
-            chk = [sys.executable if w == "python3" else w for w in shlex.split(test["check"])]
-            chk = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in chk]
-            ok = run(chk, work, log, env_timeout) == 0
+        ok = verdict(test, work, log, rc, env_timeout)
         return name, ok, "" if ok else f"exit {rc}, see {log}", time.time() - start
 
-    if not builds.get(build_key(test, extra_defines, coverage)):
+    key = build_key(test, extra_defines, coverage)
+    if not builds.get(key):
         return name, False, "build failed", time.time() - start
-    shared = build_dir(build_root, build_key(test, extra_defines, coverage)) / "obj"
+    shared = build_dir(build_root, key) / "obj"
     binary = shared / "sim"
 
     # Check scripts that start more runs of the binary find it at obj/sim
@@ -149,12 +158,7 @@ def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None
     if coverage:
         sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
     rc = run(sim, work, log, env_timeout)
-    text = log.read_text()
-    ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    if "check" in test and ok:
-        chk = [sys.executable if w == "python3" else w for w in shlex.split(test["check"])]
-        chk = [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in chk]
-        ok = run(chk, work, log, env_timeout) == 0
+    ok = verdict(test, work, log, rc, env_timeout)
     reason = "" if ok else f"exit {rc}, see {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
     return name, ok, reason, time.time() - start
 
