@@ -8,8 +8,9 @@ import shutil
 import subprocess
 import sys
 
+import run
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 
 def main():
@@ -18,10 +19,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "equiv"))
     args = parser.parse_args()
 
-    lines = TABLE.read_text().splitlines()
-    keys = lines[0].split("\t")
-    rows = [dict(zip(keys, l.split("\t"))) for l in lines[1:] if l.strip()]
-    row = next(r for r in rows if r["id"] == args.id)
+    row = next(r for r in run.load_rows() if r["id"] == args.id)
 
     source = ROOT / row["file"]
     module = re.search(r"^module\s+(\w+)", source.read_text(), re.M).group(1)
@@ -29,14 +27,10 @@ def main():
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
 
-    text = source.read_text().splitlines(keepends=True)
-    matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
-    assert matches, "the line is gone from the file"
-    number = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
-    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
-    text[number] = indent + row["new"] + "\n"
+    text = run.mutated(source, row)
+    assert text is not None, "the line is gone from the file"
     mutant = work / source.name
-    mutant.write_text("".join(text))
+    mutant.write_text(text)
 
     support = [ROOT / "rtl/pkg/gnl_pkg.sv"] + sorted((ROOT / "rtl/lib").glob("*.sv"))
     unit = [p for p in sorted(source.parent.glob("*.sv")) if p != source]

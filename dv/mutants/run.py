@@ -40,19 +40,27 @@ def locate(text, row):
     return min(matches, key=lambda i: abs(i - number))
 
 
+def mutated(source, row):
+    """The text of source with the row's fault applied, or None if its line is gone."""
+    text = source.read_text().splitlines(keepends=True)
+    number = locate(text, row)
+    if number is None:
+        return None
+    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    return "".join(text)
+
+
 def run_mutant(row, build):
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     target = work / row["file"]
-    text = target.read_text().splitlines(keepends=True)
-    number = locate(text, row)
-    if number is None:
+    text = mutated(target, row)
+    if text is None:
         return row["id"], "stale", "the line is gone from the file"
-    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
-    text[number] = indent + row["new"] + "\n"
-    target.write_text("".join(text))
+    target.write_text(text)
     tests = [t for t in row["tests"].split(",") if t]
     if not tests:
         return row["id"], "no-test", "no test named"
