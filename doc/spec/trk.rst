@@ -226,8 +226,13 @@ carr_phase     Carrier phase of the first sample after the epoch
 tap_i, tap_q   The seven dumped sums
 =============  ====================================================================
 
-Dumps enter a four-entry FIFO towards gnl_loop, in service order. A dump that
-finds the FIFO full is dropped and o_dump_drop pulses one cycle later.
+Dumps enter a FIFO towards gnl_loop, in service order. It holds NUM_CH
+dumps, one per channel, in a two-port RAM with the head prefetched into a
+register, so a whole millisecond of dumps fits even when every channel's epoch
+falls within a few pairs (channels that the host started together stay
+aligned for seconds). The loop engine takes a dump in well under 1,000 cycles,
+so the FIFO drains long before any channel dumps again. A dump that finds the
+FIFO full is dropped and o_dump_drop pulses one cycle later.
 
 Pending configuration
 ---------------------
@@ -341,7 +346,8 @@ Chip request on o_chip_req               3
 Chips on i_chips                         6
 Measurement record                       3
 State write-back, next issue allowed     10, 11
-Dump into the FIFO, o_dump_valid         11
+Dump into the FIFO                       11
+o_dump_valid, from an empty FIFO         14
 =======================================  ==================================
 
 Configuration and status fields
@@ -379,7 +385,7 @@ trk_sched8          Four L1 and four L5 channels, jittered pairs at the fastest 
 trk_full_load       48 L1 and 24 L5 channels at the product rate, no overrun
 trk_overrun         Eight L5 pairs in eight cycles, the overrun is flagged and L1 is
                     unaffected
-trk_dump_drop       Dump port held off, the FIFO keeps four dumps and the rest are
+trk_dump_drop       Dump port held off, the FIFO keeps NUM_CH dumps and the rest are
                     dropped and counted
 trk_nompmon         EN_MPMON = 0, the four monitor taps stay zero
 trk_reset           Reset in mid-traffic, then a start commit in the first cycle after

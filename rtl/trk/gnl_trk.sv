@@ -389,7 +389,7 @@ module gnl_trk
   );
 
   gnl_trk_fifo #(
-      .DEPTH(4)
+      .DEPTH(NUM_CH)
   ) u_dump_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

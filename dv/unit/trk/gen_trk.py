@@ -317,7 +317,7 @@ def run(args):
             if kind == "UPD" and result == "late":
                 sc.expect["late"] += 1
 
-    # Dump port held off for a stretch: the FIFO keeps four, the rest are dropped
+    # Dump port held off for a stretch: the FIFO keeps one dump per channel of the build
     stall = getattr(args, "stall", None)
     dropped = set()
     if stall:
@@ -333,7 +333,7 @@ def run(args):
                 if a + 2 <= cyc and cyc + 20 < b:
                     pushed.append((cyc, ch, k))
         pushed.sort()
-        dropped = {(ch, k) for _, ch, k in pushed[4:]}
+        dropped = {(ch, k) for _, ch, k in pushed[args.dump_depth:]}
         sc.expect["drop"] = len(dropped)
 
     end = max(a[0] for a in arrivals) + 400

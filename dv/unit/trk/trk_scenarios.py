@@ -73,6 +73,8 @@ def configure(args):
         args.code_len = 31
         args.ms = 1.2
         args.stall = (30000, 60000)
+        # NUM_CH of the test's build (two L1 channels, no L5)
+        args.dump_depth = 2
     elif s == "reset":
         args.l1 = 2
         args.ms = 6
