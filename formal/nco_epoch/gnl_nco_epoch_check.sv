@@ -128,6 +128,7 @@ module gnl_nco_epoch_check
     logic [PHASE_W-1:0] carr_1;
     logic signed [34:0] carr_sum;
     logic [SC_W-1:0] half;
+    logic signed [2:0] wraps;
 
     chip_0 = u_dp.s2_r.base.code_chip;
     sum_1 = {1'b0, u_dp.s2_r.base.code_frac} + {1'b0, u_dp.s2_r.base.code_rate.rate};
@@ -151,7 +152,9 @@ module gnl_nco_epoch_check
     expected.chip      = chip_2[CHIP_W-1:0];
     expected.frac      = sum_2[31:0];
     expected.carr      = carr_sum[31:0];
-    expected.cycles    = u_dp.s2_r.base.carr_cycles + 32'(carr_sum[34:32]);
+    // The wrap count is signed, so a falling phase subtracts a cycle
+    wraps = carr_sum[34:32];
+    expected.cycles    = u_dp.s2_r.base.carr_cycles + 32'(wraps);
     expected.epoch     = wrap_1 || wrap_2;
     expected.code_rate = expected.epoch ? u_dp.s2_r.code_rate_new.rate : u_dp.s2_r.base.code_rate.rate;
     expected.carr_rate = expected.epoch ? u_dp.s2_r.carr_rate_new : u_dp.s2_r.base.carr_rate;

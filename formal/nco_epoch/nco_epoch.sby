@@ -7,6 +7,8 @@ abc pdr
 [script]
 read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_1r1w.sv gnl_trk_dp.sv gnl_nco_epoch_check.sv --top gnl_nco_epoch_check
 prep -top gnl_nco_epoch_check
+# Registers of the control pipe become plain flops, so a counterexample maps back to a trace
+memory_map
 # The channel state read is left free, so every service starts from any state
 cutpoint gnl_nco_epoch_check/w:u_dp.st_rd_bits
 # The tap sums never reach a checked value, so they are cut to drop their logic
