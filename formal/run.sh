@@ -4,19 +4,23 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
+jobs=${FORMAL_JOBS:-3}
 
 # folder, sby file and task of each proof
 proofs=(
   "fifo_order fifo_order prove"
   "fifo_order fifo_order bmc"
   "trk_sched trk_sched prove"
-  "trk_sched trk_sched bmc"
-  "trk_sched trk_sched bound"
+  "trk_sched trk_sched cover"
   "jobq_end jobq_end prove"
-  "jobq_end jobq_end cover"
   "jobq_end jobq_end bound"
-  "meas_epoch meas_epoch prove"
+  "jobq_end jobq_end core_bound"
+  "jobq_end jobq_end cover"
+  "meas_epoch meas_epoch latch"
+  "meas_epoch meas_epoch latch_cover"
+  "meas_epoch meas_epoch trk"
+  "meas_epoch meas_epoch trk_cover"
   "nco_epoch nco_epoch prove"
 )
 
@@ -30,22 +34,24 @@ if [ $# -gt 0 ]; then
       if [ "$want" = "$folder" ] || [ "$want" = "${folder}_${task}" ]; then selected+=("$entry"); fi
     done
   done
+  if [ ${#selected[@]} -eq 0 ]; then
+    echo "no proof matches: $*"
+    exit 1
+  fi
   proofs=("${selected[@]}")
 fi
 
 mkdir -p "$build"
-failed=0
-passed=0
 
-for entry in "${proofs[@]}"; do
-  read -r folder file task <<<"$entry"
-  name=${folder}_${task}
-  sby_file=$root/formal/$folder/$file.sby
-  work=$build/$name
-  log=$build/$name.log
+# One proof. A missing proof, a tool error and a time-out all count as failures.
+run_one() {
+  local folder=$1 file=$2 task=$3
+  local name=${folder}_${task}
+  local sby_file=$root/formal/$folder/$file.sby
+  local work=$build/$name
+  local log=$build/$name.log
+  local start status rc
   start=$(date +%s)
-
-  # A missing proof, a tool error and a time-out all count as failures
   if [ ! -f "$sby_file" ]; then
     status="MISSING"
   else
@@ -59,8 +65,25 @@ for entry in "${proofs[@]}"; do
       [ -n "$status" ] || status="ERROR"
     fi
   fi
+  echo "$status $(($(date +%s) - start))" >"$build/$name.status"
+}
 
-  secs=$(( $(date +%s) - start ))
+for entry in "${proofs[@]}"; do
+  read -r folder file task <<<"$entry"
+  rm -f "$build/${folder}_${task}.status"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$folder" "$file" "$task" &
+done
+wait
+
+failed=0
+passed=0
+for entry in "${proofs[@]}"; do
+  read -r folder _ task <<<"$entry"
+  name=${folder}_${task}
+  status="ERROR"
+  secs=0
+  [ -f "$build/$name.status" ] && read -r status secs <"$build/$name.status"
   if [ "$status" = "PASS" ]; then
     passed=$((passed + 1))
     tag=PASS
@@ -68,7 +91,7 @@ for entry in "${proofs[@]}"; do
     failed=$((failed + 1))
     tag=FAIL
   fi
-  printf '%-5s %-22s %-8s %5d s\n' "$tag" "$name" "$status" "$secs"
+  printf '%-5s %-24s %-8s %5d s\n' "$tag" "$name" "$status" "$secs"
 done
 
 echo "$passed passed, $failed failed"

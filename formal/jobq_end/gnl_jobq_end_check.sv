@@ -24,7 +24,21 @@ module gnl_jobq_end_check
   localparam int unsigned TICK_GAP = 3;
   localparam int unsigned MAX_MS = 2;
   localparam int unsigned MAX_ATTEMPTS = 2;
-  localparam int unsigned BOUND = 100;
+  // Longest stay of the tagged entry in each state, in cycles
+  localparam int unsigned STAY_QUEUED = 12;
+  localparam int unsigned STAY_RUN = 12;
+  localparam int unsigned STAY_FALSE_ALARM = 8;
+  localparam int unsigned STAY_FINAL = 8;
+`ifdef CORE_MS_BOUND
+  // Core-clock milliseconds end every wait, so the sample tick is left free.
+  // A wait ends after MAX_MS + 2 core milliseconds, plus one prescaler period
+  // for the phase of the shared prescaler and a few cycles to leave the state.
+  localparam int unsigned CORE_MS = 4;
+  localparam int unsigned STAY_WAIT = (MAX_MS + 3) * CORE_MS + 4;
+`else
+  // A tick at least every TICK_GAP + 1 cycles ends a wait of MAX_MS ticks
+  localparam int unsigned STAY_WAIT = (MAX_MS + 1) * (TICK_GAP + 1) + 2;
+`endif
 
   logic                 full;
   logic [JOB_DEPTH-1:0] held;
@@ -46,6 +60,9 @@ module gnl_jobq_end_check
   logic [CH_W-1:0]      rec_ho_ch;
 
   gnl_time_jobq #(
+`ifdef CORE_MS_BOUND
+      .CORE_MS_CYCLES(CORE_MS),
+`endif
       .JOB_DEPTH(JOB_DEPTH)
   ) u_jobq (
       .i_clk          (i_clk),
@@ -166,7 +183,9 @@ module gnl_jobq_end_check
     if (rec_gap >= 2'(READY_GAP)) assume (i_rec_ready);
     if (fa_gap >= 2'(READY_GAP)) assume (i_fa_ready);
     if (job_gap >= 2'(READY_GAP)) assume (i_job_ready);
+`ifdef SAMPLE_TICK
     if (tick_gap >= 2'(TICK_GAP)) assume (i_ms_tick);
+`endif
   end
 
   // Tagged entry, chosen once
@@ -179,7 +198,6 @@ module gnl_jobq_end_check
   logic       tag_held;
   logic       tag_held_q;
   logic [1:0] records;
-  logic [7:0] age;
   logic       rec_fire;
   logic       rec_tag;
 
@@ -191,17 +209,45 @@ module gnl_jobq_end_check
     if (!i_rst_n) begin
       tag_held_q <= 1'b0;
       records    <= '0;
-      age        <= '0;
     end else begin
       tag_held_q <= tag_held;
       if (tag_held && !tag_held_q) begin
         records <= 2'(rec_tag);
-        age     <= '0;
       end else begin
         if (rec_tag && records != 2'd3) records <= records + 2'd1;
-        if (tag_held && age != 8'hff) age <= age + 8'd1;
       end
     end
+  end
+
+  // Stay of the tagged entry in its present state. The bound on the whole
+  // life of an entry follows from these stays and the attempt limit.
+  logic [2:0] tag_state;
+  logic [2:0] tag_state_q;
+  logic [5:0] stay;
+  logic [5:0] stay_limit;
+
+  assign tag_state = 3'(u_jobq.state_r[tag[0]]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_state_q <= '0;
+      stay <= '0;
+    end else begin
+      tag_state_q <= tag_state;
+      if (tag_state != tag_state_q) stay <= '0;
+      else if (stay != '1) stay <= stay + 6'd1;
+    end
+  end
+
+  always_comb begin
+    unique case (tag_state)
+      3'd1: stay_limit = 6'(STAY_QUEUED);
+      3'd2: stay_limit = 6'(STAY_RUN);
+      3'd3, 3'd5: stay_limit = 6'(STAY_WAIT);
+      3'd4: stay_limit = 6'(STAY_FALSE_ALARM);
+      3'd6: stay_limit = 6'(STAY_FINAL);
+      default: stay_limit = '1;
+    endcase
   end
 
   // Properties
@@ -213,7 +259,11 @@ module gnl_jobq_end_check
       c_record : cover (rec_tag);
       c_retry : cover (job_valid && i_job_ready && job.attempt == 4'd2);
 `ifdef BOUNDED_PROGRESS
-      a_bounded : assert (!(tag_held && age >= 8'(BOUND)));
+      a_stay : assert (tag_state == 3'd0 || tag_state != tag_state_q || stay < stay_limit);
+      a_attempts : assert (u_jobq.attempt_r[tag[0]] <= 4'(MAX_ATTEMPTS));
+`endif
+`ifdef CORE_MS_BOUND
+      c_abort : cover (rec_tag && rec.status == ACQ_ABORT_TIMEOUT);
 `endif
     end
   end

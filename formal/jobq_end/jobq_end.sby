@@ -1,24 +1,27 @@
 [tasks]
 prove
 bound
+core_bound
 cover
 
 [options]
 prove: mode prove
-bound: mode bmc
-bound: depth 110
+bound: mode prove
+core_bound: mode prove
 cover: mode cover
 cover: depth 60
 
 [engines]
 prove: abc pdr
-bound: smtbmc yices
+bound: abc pdr
+core_bound: abc pdr
 cover: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
-bound: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
-cover: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
+bound: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS -DSAMPLE_TICK gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
+core_bound: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS -DCORE_MS_BOUND gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
+cover: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS -DSAMPLE_TICK gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
 prep -top gnl_jobq_end_check
 
 [files]

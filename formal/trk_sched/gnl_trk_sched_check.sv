@@ -3,18 +3,16 @@ module gnl_trk_sched_check
   import gnl_pkg::*;
   import gnl_trk_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_l1_pair_valid,
-    input pair_t                i_l1_pair,
-    input logic                 i_l5_pair_valid,
-    input pair_t                i_l5_pair,
-    input logic [2:0]           i_serve,
-    input logic                 i_tag_pick,
-    // Free values, held constant by the registers they load below
-    input logic                 i_tag_band,
-    input pair_t                i_tag_pair,
-    input pair_t                i_later_pair
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_l1_pair_valid,
+    input pair_t       i_l1_pair,
+    input logic        i_l5_pair_valid,
+    input pair_t       i_l5_pair,
+    input logic [2:0]  i_serve,
+    input logic        i_tag_pick,
+    // Free value, held by the register it loads below
+    input logic [1:0]  i_tag_ch
 );
 
   localparam int unsigned NUM_L1_CH = 2;
@@ -23,15 +21,21 @@ module gnl_trk_sched_check
   localparam int unsigned RETIRE_LAT = 10;
   localparam int unsigned BOUND = 112;
 
-  logic              iss_valid;
-  logic [AW-1:0]     iss_ch;
-  pass_t             iss_pass;
-  logic              iss_meas_last;
-  logic              meas_empty_valid;
-  logic              meas_empty_band;
-  logic [1:0]        overrun;
-  logic              retire_valid;
-  logic [AW-1:0]     retire_ch;
+  // Pair marks, in the two lowest pair bits. The scheduler never reads pair
+  // contents, so the other bits are left free and fall out of the proof.
+  localparam logic [1:0] MARK_EARLIER = 2'd0;
+  localparam logic [1:0] MARK_TAG = 2'd1;
+  localparam logic [1:0] MARK_LATER = 2'd2;
+
+  logic          iss_valid;
+  logic [AW-1:0] iss_ch;
+  pass_t         iss_pass;
+  logic          iss_meas_last;
+  logic          meas_empty_valid;
+  logic          meas_empty_band;
+  logic [1:0]    overrun;
+  logic          retire_valid;
+  logic [AW-1:0] retire_ch;
 
   gnl_trk_sched #(
       .NUM_L1_CH(NUM_L1_CH),
@@ -93,33 +97,26 @@ module gnl_trk_sched_check
     else assume (i_rst_n);
   end
 
-  // Chosen values, fixed for the whole run
-  logic  tag_band;
-  pair_t tag_pair;
-  pair_t later_pair;
+  // Tagged channel, fixed for the whole run
+  logic [AW-1:0] tag_ch;
+  logic          tag_band;
 
-  always_ff @(posedge i_clk) begin
-    if (!started) begin
-      tag_band   <= i_tag_band;
-      tag_pair   <= i_tag_pair;
-      later_pair <= i_later_pair;
-    end
-  end
+  always_ff @(posedge i_clk) if (!started) tag_ch <= i_tag_ch;
 
-  always_comb begin
-    if (started) assume (tag_pair != later_pair);
-  end
+  always_comb if (started) assume (tag_ch < AW'(NUM_CH));
 
-  // The tagged pair is one landing of the chosen band. Pairs of that band
-  // before it carry neither chosen value, pairs after it carry later_pair.
-  logic  land;
-  pair_t land_pair;
-  logic  tag_landed;
-  logic  tag_now;
+  assign tag_band = tag_ch >= AW'(NUM_L1_CH);
 
-  assign land = tag_band ? i_l5_pair_valid : i_l1_pair_valid;
-  assign land_pair = tag_band ? i_l5_pair : i_l1_pair;
-  assign tag_now = started && i_rst_n && land && !tag_landed && i_tag_pick;
+  // The tagged pair is one landing of the tagged channel's band. Pairs of
+  // that band before it are marked earlier and pairs after it later.
+  logic       land;
+  logic [1:0] land_mark;
+  logic       tag_landed;
+  logic       tag_now;
+
+  assign land      = tag_band ? i_l5_pair_valid : i_l1_pair_valid;
+  assign land_mark = tag_band ? i_l5_pair[1:0] : i_l1_pair[1:0];
+  assign tag_now   = started && i_rst_n && land && !tag_landed && i_tag_pick;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tag_landed <= 1'b0;
@@ -128,54 +125,148 @@ module gnl_trk_sched_check
 
   always_comb begin
     if (started && land) begin
-      if (tag_now) assume (land_pair == tag_pair);
-      else if (tag_landed) assume (land_pair == later_pair);
-      else assume (land_pair != tag_pair && land_pair != later_pair);
+      if (tag_now) assume (land_mark == MARK_TAG);
+      else if (tag_landed) assume (land_mark == MARK_LATER);
+      else assume (land_mark == MARK_EARLIER);
     end
   end
 
-  // Bookkeeping from the tagged landing on
-  logic            tag_refused;
-  logic            refusal_known;
-  logic [NUM_CH-1:0] band_channels;
-  logic [NUM_CH-1:0] served;
-  logic [NUM_CH-1:0] served_later;
-  logic [NUM_CH-1:0] serve_held;
-  logic [NUM_CH-1:0] serve_seen;
-  logic [7:0]      age;
-  logic            is_tag_issue;
-  logic            is_later_issue;
-  logic            is_earlier_issue;
-  logic [NUM_CH-1:0] issue_bit;
+  // Bookkeeping from the tagged landing on. serve_held is the channel's
+  // serve bit held high since the landing, serve_seen the bit seen high.
+  logic       refused;
+  logic       refusal_known;
+  logic       served;
+  logic       served_later;
+  logic       serve_held;
+  logic       serve_seen;
+  logic [6:0] age;
+  logic       band_issue;
+  logic       tag_issue;
+  logic       later_issue;
+  logic       earlier_issue;
 
-  assign band_channels = tag_band ? 3'b100 : 3'b011;
-  assign issue_bit = iss_valid ? (NUM_CH'(1) << iss_ch) : '0;
-  assign is_tag_issue = iss_valid && iss_pass.band == tag_band && iss_pass.pair == tag_pair;
-  assign is_later_issue = iss_valid && iss_pass.band == tag_band && iss_pass.pair == later_pair;
-  assign is_earlier_issue = iss_valid && iss_pass.band == tag_band && !is_tag_issue && !is_later_issue;
+  assign band_issue    = iss_valid && iss_pass.band == tag_band;
+  assign tag_issue     = band_issue && iss_pass.pair[1:0] == MARK_TAG;
+  assign later_issue   = band_issue && iss_pass.pair[1:0] == MARK_LATER;
+  assign earlier_issue = band_issue && iss_pass.pair[1:0] == MARK_EARLIER;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refusal_known <= 1'b0;
-      tag_refused   <= 1'b0;
-      served        <= '0;
-      served_later  <= '0;
-      serve_held    <= '0;
-      serve_seen    <= '0;
+      refused       <= 1'b0;
+      served        <= 1'b0;
+      served_later  <= 1'b0;
+      serve_held    <= 1'b0;
+      serve_seen    <= 1'b0;
       age           <= '0;
     end else if (tag_now) begin
-      serve_held <= i_serve & band_channels;
-      serve_seen <= i_serve & band_channels;
+      serve_held <= i_serve[tag_ch];
+      serve_seen <= i_serve[tag_ch];
     end else if (tag_landed) begin
       if (!refusal_known) begin
         refusal_known <= 1'b1;
-        tag_refused   <= overrun[tag_band];
+        refused       <= overrun[tag_band];
       end
-      if (age != 8'hff) age <= age + 8'd1;
-      serve_held <= serve_held & i_serve;
-      serve_seen <= serve_seen | (i_serve & band_channels);
-      if (is_tag_issue) served <= served | issue_bit;
-      if (is_later_issue) served_later <= served_later | issue_bit;
+      if (age != '1) age <= age + 7'd1;
+      serve_held <= serve_held && i_serve[tag_ch];
+      serve_seen <= serve_seen || i_serve[tag_ch];
+      if (tag_issue && iss_ch == tag_ch) served <= 1'b1;
+      if (later_issue && iss_ch == tag_ch) served_later <= 1'b1;
+    end
+  end
+
+  // Helper invariants over the pass queue, so that induction closes. They
+  // name scheduler registers but state only what the properties rely on.
+  localparam int unsigned QDEPTH = 2 * RING_DEPTH;
+
+  logic [QDEPTH-1:0]      in_queue;
+  logic [QDEPTH-1:0][2:0] queue_pos;
+  logic [QDEPTH-1:0]      queue_tag_band;
+  logic [QDEPTH-1:0][1:0] queue_mark;
+  logic [1:0][3:0]        queued_of_band;
+  logic [NUM_CH-1:0]      pipe_set;
+  logic                   active_tag_band;
+  logic [1:0]             active_mark;
+  logic                   tag_queued;
+  logic                   tag_active;
+  logic                   earlier_left;
+  logic                   order_ok;
+  logic                   marks_ok;
+
+  always_comb begin
+    queued_of_band = '0;
+    tag_queued = 1'b0;
+    earlier_left = 1'b0;
+    marks_ok = 1'b1;
+    for (int slot = 0; slot < QDEPTH; slot++) begin
+      queue_pos[slot] = 3'(slot - int'(u_sched.rd_ptr_r));
+      in_queue[slot] = 4'(queue_pos[slot]) < u_sched.queue_count_r;
+      queue_tag_band[slot] = in_queue[slot] && u_sched.queue_r[slot].band == tag_band;
+      queue_mark[slot] = u_sched.queue_r[slot].pair[1:0];
+      if (in_queue[slot] && !u_sched.queue_r[slot].band) queued_of_band[0] = queued_of_band[0] + 4'd1;
+      if (in_queue[slot] && u_sched.queue_r[slot].band) queued_of_band[1] = queued_of_band[1] + 4'd1;
+      if (queue_tag_band[slot]) begin
+        if (queue_mark[slot] == MARK_TAG) tag_queued = 1'b1;
+        if (queue_mark[slot] == MARK_EARLIER) earlier_left = 1'b1;
+        if (queue_mark[slot] == 2'd3) marks_ok = 1'b0;
+        if (!tag_landed && queue_mark[slot] != MARK_EARLIER) marks_ok = 1'b0;
+      end
+    end
+
+    active_tag_band = u_sched.pass_active_r && u_sched.pass_r.band == tag_band;
+    active_mark = u_sched.pass_r.pair[1:0];
+    tag_active = active_tag_band && active_mark == MARK_TAG;
+    if (active_tag_band && active_mark == MARK_EARLIER) earlier_left = 1'b1;
+    if (active_tag_band && (active_mark == 2'd3 || (!tag_landed && active_mark != MARK_EARLIER))) marks_ok = 1'b0;
+
+    // Marks never fall along the queue, and the tag appears once
+    order_ok = 1'b1;
+    for (int first = 0; first < QDEPTH; first++) begin
+      for (int second = 0; second < QDEPTH; second++) begin
+        if (queue_tag_band[first] && queue_tag_band[second] && queue_pos[first] < queue_pos[second]) begin
+          if (queue_mark[first] > queue_mark[second]) order_ok = 1'b0;
+          if (queue_mark[first] == MARK_TAG && queue_mark[second] == MARK_TAG) order_ok = 1'b0;
+        end
+      end
+      if (active_tag_band && queue_tag_band[first]) begin
+        if (active_mark > queue_mark[first]) order_ok = 1'b0;
+        if (active_mark == MARK_TAG && queue_mark[first] == MARK_TAG) order_ok = 1'b0;
+      end
+    end
+
+    pipe_set = '0;
+    for (int stage = 0; stage < RETIRE_LAT; stage++) begin
+      if (pipe_valid[stage]) pipe_set[pipe_ch[stage]] = 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      h_queue_count : assert (u_sched.queue_count_r <= 4'(QDEPTH));
+      h_band_bound : assert (u_sched.band_count_r[0] <= 3'(RING_DEPTH) && u_sched.band_count_r[1] <= 3'(RING_DEPTH));
+      h_queue_ptr : assert (u_sched.wr_ptr_r == 3'(u_sched.rd_ptr_r + 3'(u_sched.queue_count_r)));
+      h_band_count_0 : assert (4'(u_sched.band_count_r[0]) == queued_of_band[0]
+                               + 4'(u_sched.pass_active_r && u_sched.pass_r.band == 1'b0));
+      h_band_count_1 : assert (4'(u_sched.band_count_r[1]) == queued_of_band[1]
+                               + 4'(u_sched.pass_active_r && u_sched.pass_r.band == 1'b1));
+      h_inflight : assert (u_sched.inflight_r == pipe_set);
+      h_mask_band : assert (!u_sched.pass_active_r
+                            || (u_sched.mask_r & (u_sched.pass_r.band ? 3'b100 : 3'b011)) == u_sched.mask_r);
+      h_marks : assert (marks_ok);
+      if (!tag_landed) h_before_tag : assert (!refusal_known && !refused && !served && !served_later);
+      if (refused) h_refused_known : assert (refusal_known);
+      h_order : assert (order_ok);
+      if (tag_queued) h_tag_waits : assert (!served && !served_later);
+      if (tag_active) begin
+        h_active_later : assert (!served_later);
+        h_active_mask : assert (served ? !u_sched.mask_r[tag_ch] : (!serve_held || u_sched.mask_r[tag_ch]));
+      end
+      if (served || served_later) h_earlier_gone : assert (!earlier_left);
+      if (served_later) h_tag_gone : assert (!tag_queued && !tag_active);
+      if (tag_landed && !refusal_known) h_refusal : assert (overrun[tag_band] == !tag_queued);
+      if (refusal_known && refused) h_refused_gone : assert (!tag_queued && !tag_active && !served);
+      if (refusal_known && !refused && !tag_queued && !tag_active)
+        h_tag_finished : assert (served || !serve_held);
     end
   end
 
@@ -185,24 +276,31 @@ module gnl_trk_sched_check
       a_issue_band : assert ((iss_ch >= AW'(NUM_L1_CH)) == iss_pass.band && iss_ch < AW'(NUM_CH));
       a_issue_free : assert (!in_pipe);
     end
-    if (i_rst_n && tag_landed) begin
-      if (is_tag_issue) begin
-        a_tag_once : assert (!served[iss_ch]);
-        a_tag_enabled : assert (serve_seen[iss_ch]);
-        a_tag_before_later : assert (!served_later[iss_ch]);
-        a_tag_accepted : assert (!(refusal_known && tag_refused));
+    if (i_rst_n && !tag_landed) begin
+      a_no_tag_early : assert (!tag_issue && !later_issue);
+    end
+    if (i_rst_n && tag_landed && iss_ch == tag_ch) begin
+      if (tag_issue) begin
+        a_tag_once : assert (!served);
+        a_tag_enabled : assert (serve_seen);
+        a_tag_before_later : assert (!served_later);
+        a_tag_accepted : assert (!(refusal_known && refused));
       end
-      if (is_earlier_issue) begin
-        a_earlier_first : assert (!served[iss_ch] && !served_later[iss_ch]);
+      if (earlier_issue) begin
+        a_earlier_first : assert (!served && !served_later);
       end
-      if (is_later_issue) begin
-        a_tag_done_first : assert ((served & serve_held) == serve_held);
-      end
+    end
+    if (i_rst_n && tag_landed && later_issue) begin
+      a_tag_done_first : assert (served || !serve_held || (refusal_known && refused));
+    end
 `ifdef BOUNDED_PROGRESS
-      if (refusal_known && !tag_refused && age >= 8'(BOUND)) begin
-        a_tag_complete : assert ((served & serve_held) == serve_held);
-      end
+    if (i_rst_n && refusal_known && !refused && age >= 7'(BOUND)) begin
+      a_tag_complete : assert (served || !serve_held);
+    end
 `endif
+    if (i_rst_n) begin
+      c_tag_served : cover (tag_issue && iss_ch == tag_ch && serve_held);
+      c_tag_refused : cover (refusal_known && refused && later_issue && iss_ch == tag_ch);
     end
   end
 

@@ -1,24 +1,23 @@
 [tasks]
 prove
-bmc
 bound
+cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 16
-bound: mode bmc
-bound: depth 125
+bound: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
-bound: smtbmc yices
+bound: abc pdr
+cover: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_trk_sched.sv gnl_trk_sched_check.sv --top gnl_trk_sched_check
-bmc: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_trk_sched.sv gnl_trk_sched_check.sv --top gnl_trk_sched_check
 bound: read_slang -DSYNTHESIS -DBOUNDED_PROGRESS gnl_pkg.sv gnl_trk_pkg.sv gnl_trk_sched.sv gnl_trk_sched_check.sv --top gnl_trk_sched_check
+cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_trk_sched.sv gnl_trk_sched_check.sv --top gnl_trk_sched_check
 prep -top gnl_trk_sched_check
 
 [files]
