@@ -53,6 +53,7 @@ module tb_sva_fifo;
   logic               wr_dropped = 1'b0;
   logic               wr_run_prev = 1'b0;
   logic               lost_at[1 << INDEX_W];
+  int unsigned        drops = 0;
 
   assign wr_data = {segment, wr_index};
 
@@ -69,6 +70,7 @@ module tb_sva_fifo;
     end else if (wr_valid) begin
       wr_dropped <= 1'b1;
     end
+    if (wr_overflow) drops <= drops + 1;
   end
 
   // Read runs: tied to a segment once its request has been seen while the
@@ -149,7 +151,7 @@ module tb_sva_fifo;
 
   initial begin
     #(longint'(wr_cycles) * wr_period);
-    $display("%0d pops checked", checked);
+    $display("%0d pops checked, %0d words dropped at a full FIFO", checked, drops);
     if (checked < wr_cycles / 8) begin
       $error("too few pops checked");
       $display("TEST FAILED");

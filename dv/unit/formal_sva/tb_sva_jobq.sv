@@ -9,7 +9,13 @@ module tb_sva_jobq;
   localparam int unsigned TICK_GAP = 3;
   localparam int unsigned MAX_MS = 2;
   localparam int unsigned MAX_ATTEMPTS = 2;
+`ifdef CORE_MS_BOUND
+  // Samples stop for long stretches, and core-clock milliseconds end the waits
+  localparam int unsigned CORE_MS = 4;
+  localparam int unsigned BOUND = 200;
+`else
   localparam int unsigned BOUND = 100;
+`endif
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
@@ -47,6 +53,9 @@ module tb_sva_jobq;
   logic                 rec_ready;
 
   gnl_time_jobq #(
+`ifdef CORE_MS_BOUND
+      .CORE_MS_CYCLES(CORE_MS),
+`endif
       .JOB_DEPTH(JOB_DEPTH)
   ) u_jobq (
       .i_clk          (clk),
@@ -150,6 +159,22 @@ module tb_sva_jobq;
     res.status  = ACQ_VERIFIED;
   end
 
+  // Samples run and stop in turns of 2,000 cycles
+  logic        samples_on;
+  int unsigned aborts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      samples_on <= 1'b1;
+      aborts <= 0;
+    end else begin
+      if ($urandom_range(1999) == 0) samples_on <= !samples_on;
+`ifdef CORE_MS_BOUND
+      if (rec_valid && rec_ready && rec.status == ACQ_ABORT_TIMEOUT) aborts <= aborts + 1;
+`endif
+    end
+  end
+
   // Host and the other ready signals
   always @(negedge clk) begin
     submit_valid <= rst_n && !full && ($urandom_range(3) == 0);
@@ -161,7 +186,11 @@ module tb_sva_jobq;
     rec_ready <= (rec_gap >= 2'(READY_GAP)) || ($urandom_range(1) == 0);
     fa_ready <= (fa_gap >= 2'(READY_GAP)) || ($urandom_range(1) == 0);
     job_ready <= (job_gap >= 2'(READY_GAP)) || ($urandom_range(1) == 0);
+`ifdef CORE_MS_BOUND
+    ms_tick <= samples_on && ((tick_gap >= 2'(TICK_GAP)) || ($urandom_range(3) == 0));
+`else
     ms_tick <= (tick_gap >= 2'(TICK_GAP)) || ($urandom_range(3) == 0);
+`endif
     confirm_valid <= ($urandom_range(7) == 0);
     confirm.job <= JOB_W'($urandom_range(JOB_DEPTH - 1));
     confirm.locked <= 1'($urandom);
@@ -197,7 +226,13 @@ module tb_sva_jobq;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
-    $display("%0d records, %0d retried attempts", records, retries);
+    $display("%0d records, %0d retried attempts, %0d timeouts", records, retries, aborts);
+`ifdef CORE_MS_BOUND
+    if (aborts < 10) begin
+      $error("too few timeouts");
+      $display("TEST FAILED");
+    end else
+`endif
     if (records < 1000 || retries < 10) begin
       $error("too little traffic");
       $display("TEST FAILED");
