@@ -25,6 +25,10 @@ module tb_sva_meas_epoch;
   logic              l5_valid;
   logic [SC_W-1:0]   l5_sc;
   logic [1:0]        smp_phase;
+  logic [4:0]        burst_left;
+  logic              burst_done;
+  bit                refuse_epoch;
+  int unsigned       refused_at;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -33,11 +37,25 @@ module tb_sva_meas_epoch;
       smp_valid <= 1'b0;
       l1_valid  <= 1'b0;
       l5_valid  <= 1'b0;
+      burst_left <= '0;
+      burst_done <= 1'b0;
     end else begin
       smp_phase <= smp_phase == 2'd2 ? 2'd0 : smp_phase + 2'd1;
       smp_valid <= smp_phase == 2'd0;
       l1_valid  <= 1'b0;
       l5_valid  <= 1'b0;
+      // With +refuse_epoch, extra L5 pairs fill the ring just before one
+      // epoch pair, so that pair is refused
+      if (burst_left != 0 && !(smp_phase == 2'd0 && sc % 4 == 2)) begin
+        burst_left <= burst_left - 1;
+        l5_valid   <= 1'b1;
+        l5_sc      <= meas_sc + 1'b1;
+      end
+      if (refuse_epoch && !burst_done && meas_arm && sc > SC_W'(SAMPLES / 4)
+          && smp_phase == 2'd0 && sc + 2 == meas_sc) begin
+        burst_left <= 5'd14;
+        burst_done <= 1'b1;
+      end
       if (smp_phase == 2'd0) begin
         sc <= sc + 1'b1;
         // A pair lands with its second sample
@@ -365,12 +383,37 @@ module tb_sva_meas_epoch;
     end
   end
 
+  // The epoch pair itself must be the one refused
+  logic epoch_land_q = 1'b0;
+  bit   epoch_refused = 1'b0;
+
+  always_ff @(posedge clk) begin
+    epoch_land_q <= epoch_land[BAND_L5];
+    if (epoch_land_q && overrun[BAND_L5] && !epoch_refused) begin
+      epoch_refused <= 1'b1;
+      refused_at <= epochs;
+    end
+  end
+
   initial begin
+    refuse_epoch = $test$plusargs("refuse_epoch");
     wait (rst_n);
     wait (sc == SC_W'(SAMPLES));
     repeat (200) @(posedge clk);
     $display("%0d epochs, %0d with some channels enabled, %0d records shown", epochs, partial_epochs, records);
-    if (epochs < 300 || partial_epochs < 50 || records < 300) begin
+    if (refuse_epoch) begin
+      // Epochs after the refused pair must still be measured
+      $display("%0d epochs completed after the refused epoch pair", epochs - refused_at);
+      if (!epoch_refused) begin
+        $error("no epoch pair was refused");
+        $display("TEST FAILED");
+      end else if (epochs - refused_at < 100) begin
+        $error("measurement epochs stopped after a refused epoch pair");
+        $display("TEST FAILED");
+      end else begin
+        $display("TEST PASSED");
+      end
+    end else if (epochs < 300 || partial_epochs < 50 || records < 300) begin
       $error("too few epochs or records");
       $display("TEST FAILED");
     end else begin
