@@ -2,27 +2,241 @@ Formal proofs
 =============
 
 We prove five properties with SymbiYosys at the small size that the
-requirements name (4 lanes, 3 channels, 31-chip codes). Each proof lives in
-its own folder under formal/ with a .sby file and a harness module that
-instantiates the unit, constrains its inputs and holds the assertions. The
-RTL is read with read_slang and SYNTHESIS defined, so only the harness
-assertions are checked. The asynchronous FIFO harness needs the global clock
-of multiclock mode, which read_slang does not accept, so that one harness is
-read with read_verilog -formal.
+requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
+Each proof lives in its own folder under formal/ with a .sby file and a
+harness module that instantiates the unit, constrains its inputs and holds
+the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
+only the harness assertions are checked. The asynchronous FIFO harness needs
+the global clock of multiclock mode, which read_slang does not accept, so that
+one harness is read with read_verilog -formal.
 
-``formal/run.sh`` runs every proof in turn and prints one line per proof.
-A proof counts as passed only when SymbiYosys itself reports PASS. A
-time-out (FORMAL_TIMEOUT, 300 s by default), an unknown, an error or a
-missing proof is a failure, and the script then exits non-zero.
-``formal/formal.mk`` wraps the script as ``make formal`` once the top Makefile
-includes it. The script runs one proof at a time, so it never needs more than
-two cores (k-induction runs its base case and induction step side by side).
+The properties come from the specification (``doc/interface.rst`` and
+``doc/spec``). Where a proof needs to see inside a unit, for example to cut a
+datapath or to state a helper invariant, the harness names the RTL register
+by its hierarchical path. Such a name binds the proof to the RTL but never
+defines the expected behaviour.
 
-Properties
-----------
+``make formal`` runs ``formal/run.sh``, which runs the proofs three at a time
+and prints one line per proof. A proof counts as passed only when SymbiYosys
+itself reports PASS. A time-out (FORMAL_TIMEOUT, 600 s by default), an
+unknown, an error or a missing proof is a failure, and the script then exits
+non-zero. FORMAL_JOBS sets how many proofs run at once. A k-induction proof
+runs its base case and induction step side by side, so three jobs use at most
+six cores.
+
+Kinds of proof
+--------------
+
+=============  ===============================================================================
+Kind           Meaning
+=============  ===============================================================================
+Unbounded      abc pdr, or k-induction with smtbmc, proves the assertions in every reachable
+               state.
+Bounded        smtbmc proves the assertions in the first N steps after reset only. The
+               depth and the reason it was chosen are given with the proof.
+Cover          smtbmc reaches each cover statement, which shows that the assumptions leave
+               the interesting behaviour possible.
+=============  ===============================================================================
+
+A time bound ("within N cycles") is proved as a safety property: a counter
+starts with the waiting and an unbounded proof shows that it never reaches
+the limit.
+
+Tracking scheduler (trk_sched)
+------------------------------
+
+gnl_trk_sched runs with two L1 channels and one L5 channel. Pair landings and
+the serve mask (enabled or waiting to start) are free. The write-back is
+modelled as gnl_trk_dp does it, exactly 10 cycles after issue.
+
+One channel is tagged, and one landing of its band is the tagged pair. The
+scheduler never reads the pair contents, so the two lowest pair bits mark
+each landing of that band as earlier than, equal to or later than the tagged
+pair, and the other bits fall out of the proof. For the tagged channel we
+keep whether its serve bit was high at some point since the landing
+(serve_seen) and whether it stayed high throughout (serve_held).
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_issue_band                  Every issue is a channel of the pass's band
+a_issue_free                  No channel is issued while its previous service is in the pipeline
+a_no_tag_early                No pair is served as tagged or later before the tagged landing
+a_tag_once                    The tagged channel is served at most once for the tagged pair
+a_tag_enabled                 It is served only if its serve bit was high since the landing
+a_tag_accepted                A pair refused with o_overrun is never served
+a_earlier_first               Every earlier pair is served to it before the tagged one
+a_tag_before_later            No later pair is served to it before the tagged one
+a_tag_done_first              Before any channel gets a later pair, the tagged channel has its
+                              tagged service if its serve bit stayed high
+a_pass_stay                   A pass ends within 13 cycles of its load (bound task)
+============================  =================================================================
+
+The first proof attempts with abc pdr timed out. The harness then followed
+every channel and carried the full 14-bit pair as a tag, so the queue held
+about 130 bits that mattered. Tagging one channel and two pair bits brought
+that down, and the helper invariants h_* state what the properties rely on:
+the band counts equal the passes queued and active per band, the in-flight
+set equals the channels in the write-back pipe (each at most once), the marks
+never fall along the queue and the tag appears once, and the tagged
+channel's progress matches where the tagged pass is (queued, active with the
+channel still in the mask, or gone). With these, k-induction closes at depth
+3. abc pdr still did not finish with them.
+
+The time bound is split. a_pass_stay bounds one pass to 13 active cycles. Its
+helper h_stay_wait says that the cycles a pass has been active, the cycles a
+channel of its mask still waits for its own write-back (10 - k at pipe stage
+k) and the channels left in the mask never add up to more than 13. A pair
+that lands has at most seven passes queued ahead of it, and each pass takes
+one load cycle, so every channel that stays enabled is served within
+8 x (13 + 1) = 112 cycles of the landing. The simulation test checks the
+112-cycle figure directly.
+
+Job queue (jobq_end)
+--------------------
+
+gnl_time_jobq runs with JOB_DEPTH = 2. gnl_det is replaced by free inputs
+under these assumptions: it answers only a job it holds, once per issue,
+holds an offered result until it is taken, and answers within 3 cycles. The
+host submits only when an entry is free, with at most 2 attempts and
+confirmation and penalty times of at most 2 ms. The record, false-alarm and
+issue ready signals are high at least every third cycle. Confirmations are
+free. One entry is tagged, and we follow it from the cycle o_held rises.
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_record_held                 A record names an entry that is held
+a_one_record                  No held entry gets a second record
+a_freed_by_record             An entry is released only with exactly one record of its own
+a_stay                        The tagged entry leaves each state within its limit (bound tasks)
+a_attempts                    An entry never runs more attempts than the limit (bound tasks)
+c_record, c_retry             Covers: a record for the tagged entry, a second attempt issued
+c_abort                       Cover: a record with ACQ_ABORT_TIMEOUT (core_cover task)
+============================  =================================================================
+
+The safety task (prove) leaves the millisecond tick free. The time bound is
+stated per entry state, because a single counter over the whole life of an
+entry needed more than 80 PDR frames and did not finish. a_stay allows the
+tagged entry at most limit + 1 cycles in each state, with limits of 12
+queued, 12 running, 8 in false alarm, 8 with a final result and STAY_WAIT in
+confirmation or penalty. With two attempts an entry passes through at most
+ten states (queued, running, confirmation, false alarm and penalty, then
+queued, running, confirmation, false alarm and final), so it is held for at
+most 2 x (13 + 13 + 2 x (STAY_WAIT + 1) + 9) + 9 cycles.
+
+The bound task assumes a sample tick at least every fourth cycle, as the
+present RTL needs it. A confirmation or penalty wait then ends within
+STAY_WAIT = (2 + 1) x 4 + 2 = 14 cycles, so an entry is held for at most
+139 cycles. If samples stop, an entry that waits for a confirmation or
+serves a penalty never ends, so the present RTL does not meet the
+requirement for a bound that holds without samples.
+
+The core_bound and core_cover tasks are written for the core-clock bound
+that gnl_time_jobq is to gain (a CORE_MS_CYCLES parameter and an
+ACQ_ABORT_TIMEOUT record after window_ms + 2 core milliseconds). They set
+CORE_MS_CYCLES to 4, leave the sample tick free and allow
+STAY_WAIT = (2 + 3) x 4 + 4 = 24 cycles, one prescaler period more than
+window_ms + 2 for the phase of the shared prescaler, so an entry is held for
+at most 179 cycles. Until the parameter and the status exist, both tasks fail
+to elaborate, and ``make formal`` fails with them. Once they exist, nothing
+in the harness needs to change. If the timeout is taken out of the
+confirmation or penalty state into a new state, that state needs its own
+limit in the stay table.
+
+Epoch latch (meas_epoch)
+------------------------
+
+The latch rule spans two units, so it is proved in two halves that meet at
+the epoch request (o_meas_arm with o_meas_sc) and its completion
+(o_meas_done into i_meas_done). Each half assumes of the other exactly what
+the other half asserts.
+
+The latch task runs gnl_time_base with NUM_CH = 3. The bus, SC and sample
+inputs are free, and the comparison of the next epoch with SC is cut, so an
+epoch may be armed at any time and at any SC. From gnl_trk we assume that it
+writes only while an epoch is armed and not yet complete, at most one record
+per channel, and completes each armed epoch once. One record index of each
+epoch is tagged.
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_shown_after_done            No record is shown while its epoch is still open
+a_shown_written               No more records are shown than were written
+a_shown_sc                    Every record shown carries the SC of its own epoch
+a_tag_valid, a_tag_record     Record K shown is record K written (channel, band, gen, ms_count)
+a_all_shown                   Every record of an epoch is shown before the next one is armed
+a_arm_held                    The request and its SC hold until completion
+============================  =================================================================
+
+The trk task runs gnl_trk with two L1 channels and one L5 channel. Pairs
+carry one of two SC values, the epoch SC or another one, because only
+equality with i_meas_sc matters. To keep the proof small, the channel state,
+the pending commit and update words, the reciprocal units and the start-time
+comparison are cut, so every service may start, disable or run on from any
+state. A cut start is allowed only when a start commit is pending. From
+gnl_time_base we assume that the request holds until completion and drops
+after it, and that the epoch pair of each band lands once while armed, after
+the arming cycle. We also assume that the epoch pair is never refused (see
+Weaknesses).
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_write_armed                 A record is written only while the epoch is armed and open
+a_write_landed                Only after the epoch pair of the record's band has landed
+a_write_channel               The record names a channel of its band
+a_write_once                  Each channel writes at most once per epoch
+a_write_enabled               Only a channel that is enabled, or was in the cycle before, writes
+a_done_armed                  Completion comes once per armed epoch
+a_done_landed                 Completion comes after both bands' epoch pairs landed
+a_done_complete               Every channel enabled from its band's epoch landing to completion
+                              has written
+============================  =================================================================
+
+Together, the buffer becomes visible only when every channel enabled at the
+epoch has written, and a record never mixes two epochs.
+
+The latch half is proved unbounded. The trk half is not: abc pdr ran for 25
+minutes without finishing, and k-induction would need invariants over
+the scheduler queue, the datapath pipeline and the completion flags that we
+have not written. ``make formal`` runs the pdr attempt with a 300-second
+limit, so it reports a time-out, and a bounded proof of 20 cycles. Twenty
+cycles cover an arm, both epoch landings, one short pass per band and the
+completion (the trk_cover task reaches a completion with all three channels
+written at step 20), but not an epoch pair queued behind other passes. We
+have no argument that 20 cycles suffice. fsva_meas_epoch runs the whole
+property over 429 epochs.
+
+NCO step at an epoch (nco_epoch)
+--------------------------------
+
+gnl_trk_dp runs with NUM_CH = 3 and EN_MPMON = 0, and code_len is 31 on the
+channel and in every commit. The channel state read from the state RAM is
+cut, so a service may start from any state. For each live service the
+harness steps the state at the start of the pair one sample at a time, as
+the Code NCO and Code epochs sections of the gnl_trk specification describe,
+switching to the new rates for every sample that starts at or after the code
+wrap. At write-back it compares code_chip, code_frac, carr_phase,
+carr_cycles, both rates, ms_count and the epoch flag, and at a dump the
+dump's carr_phase and SC. The tap sums are cut because they never reach a
+checked value. The control pipe is mapped to plain flops (memory_map), so a
+counterexample maps back to a trace.
+
+The first runs reported a failure whose trace could not be replayed, because
+the witness of the unpacked control pipe did not map back to the design.
+With the pipe mapped to flops, the trace showed a_cycles failing at step 12:
+a channel with carr_phase 0x100 and a negative carrier rate wraps downward
+in its pair, the datapath correctly lowers carr_cycles by one, and the
+harness expected it to rise by seven. The harness had zero-extended the
+three-bit wrap count, while the specification counts the signed number of
+wraps. This was a modelling error of the proof, not of the RTL. With the
+count sign-extended the proof passes. The trace became the start of
+fsva_nco_epoch, which runs a falling carrier from the first pair.
 
 Asynchronous FIFO (fifo_order)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------------
 
 gnl_async_fifo is read with WIDTH = 1. Both clocks and all inputs are free,
 except that each input changes only at an edge of its own clock and both
@@ -37,8 +251,9 @@ just before it. The read side is tied to a segment once it has seen that
 segment's request while waiting or acknowledging. The harness keeps its own
 copy of the two request flops for this, so a request sampled before the
 segment started never counts. From then on pop number K must carry word K and
-its lost flag. One data bit is enough, because the solver may give word K
-any value and every other word the opposite one, so a lost, duplicated or
+its lost flag. The counts run modulo 32, twice the depth, like the Gray
+pointers. One data bit is enough, because the solver may give word K any
+value and every other word the opposite one, so a lost, duplicated or
 reordered word shows up as a wrong bit.
 
 ============================  =================================================================
@@ -48,175 +263,117 @@ a_tag_data, a_tag_lost        Pop K of the read run carries word K and its lost 
 a_pop_was_pushed              No pop without an accepted word behind it
 a_capacity                    At most 16 words are held
 a_word_offered                A word accepted three read edges ago is offered
-a_drop_only_full              A word is dropped exactly when 16 words are held as the write side last saw the read count
+a_drop_only_full              A word is dropped exactly when 16 words are held as the write side
+                              last saw the read count
 ============================  =================================================================
 
 The harness exposes two FIFO nets with the expose command, the read state
 and the read side's synchronized copy of wr_req. They only decide which
 segment a read run belongs to and never enter a checked value.
 
-Tracking scheduler (trk_sched)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-gnl_trk_sched runs with NUM_L1_CH = 2 and NUM_CH = 3 (two L1 channels and
-one L5 channel). Pair landings and the per-channel serve mask are free. The
-write-back is modelled exactly as gnl_trk_dp does it, 10 cycles after issue.
-One landing of an arbitrary band is tagged. The scheduler never looks at pair
-contents, so we let the tagged pair carry one chosen value, every later pair
-of that band a second one and every earlier pair neither. An issue then shows
-which pair it serves.
-
-============================  =================================================================
-Assertion                     Meaning
-============================  =================================================================
-a_issue_band                  Every issue is a channel of the pass's band
-a_issue_free                  No channel is issued while its previous service is in the pipeline
-a_tag_once                    No channel is served twice for the tagged pair
-a_tag_enabled                 Only a channel that was enabled after the landing is served
-a_tag_accepted                A pair refused with o_overrun is never served
-a_earlier_first               Every earlier pair is served before the tagged one
-a_tag_before_later            No later pair is served before the tagged one
-a_tag_done_first              When a later pair is served, every channel enabled throughout has been served for the tagged pair
-a_tag_complete                Every channel enabled throughout is served within 112 cycles (bound task only)
-============================  =================================================================
-
-The bound of 112 cycles assumes a full queue of eight passes ahead, each
-waiting up to 11 cycles for a channel of the previous pass and issuing up to
-three channels.
-
-Job queue (jobq_end)
-~~~~~~~~~~~~~~~~~~~~
-
-gnl_time_jobq runs with JOB_DEPTH = 2. gnl_det is replaced by free inputs
-under these assumptions: it answers only a job it holds, once per issue,
-holds an offered result until it is taken, and answers within 3 cycles. The
-host submits only when an entry is free, with at most 2 attempts and
-confirmation and penalty times of at most 2 ms. The record, false-alarm and
-issue ready signals are high at least every third cycle, and the millisecond
-tick comes at least every fourth cycle. Confirmations are free.
-
-One entry is tagged, and we follow it from the cycle o_held rises.
-
-============================  =================================================================
-Assertion                     Meaning
-============================  =================================================================
-a_record_held                 A record names an entry that is held
-a_one_record                  No held entry gets a second record
-a_freed_by_record             An entry is released only with exactly one record of its own
-a_bounded                     No entry is held for 100 cycles (bound task only)
-c_record, c_retry             Covers: a record for the tagged entry, a second attempt issued
-============================  =================================================================
-
-NCO step at an epoch (nco_epoch)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-gnl_trk_dp runs with NUM_CH = 3 and EN_MPMON = 0, and code_len is 31 on the
-channel and in every commit. The channel state read from the state RAM is cut
-with the cutpoint command, so a service may start from any state and the
-harness does not need the RAM. For each live service the harness steps the
-state at the start of the pair one sample at a time, switching to the new
-rates for every sample that starts at or after the code wrap, and carries the
-result alongside the pipeline. At write-back it compares code_chip,
-code_frac, carr_phase, carr_cycles, both rates, ms_count and the epoch flag,
-and at a dump the dump's carr_phase and sc. The tap sums are cut as well,
-because they never reach a checked value.
-
-Epoch latch (meas_epoch)
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-This proof is not written yet, and run.sh reports it as missing. While
-reading the RTL for its harness we found that gnl_trk and gnl_time_base
-disagree on i_meas_arm, so the composed proof could only fail or pass
-vacuously. The case is given under Failures below.
+This property is not proved unbounded. In multiclock mode every flop gains a
+copy of its clock and data for the global clock, and abc pdr did not finish
+in 20 minutes. The bounded proof runs 40 solver steps. A clock edge takes at
+least two steps, so 40 steps cover at most 20 edges of each clock: a full
+reset handshake, a segment of a few words and a second reset, but neither a
+full FIFO nor a pointer wrap, which needs 32 accepted words. We have no
+argument that 40 steps reach every state that matters, so the bounded proof
+is evidence and not a proof of the property. A pointer wrap and a full FIFO
+are covered only by the simulation tests below. Requirement 2 of the formal
+list is therefore not met.
 
 Results
 -------
 
-All runs used yosys 0.69 and SBY 0.68 on a shared machine with a load of 15
-to 18 on 8 cores, so run times are long and vary.
+The figures come from one run of ``make formal`` (FORMAL_JOBS = 3) with
+yosys 0.69 and SBY 0.68 on a shared 8-core machine with a load of 35 to 44.
+The whole run took 15 minutes 43 seconds of wall-clock time and 11 minutes of
+processor time. It has not been timed on an idle 4-core machine. The time
+column is wall-clock time, the processor time in brackets.
 
-=============  ===========  ===========================  ==========================  ===============  ==================================
-Proof          Task         Size                         Engine                      Depth            Result
-=============  ===========  ===========================  ==========================  ===============  ==================================
-fifo_order     prove        WIDTH 1, 16 entries          abc pdr                     unbounded        time-out (300 s, and 20 min alone)
-fifo_order     bmc          WIDTH 1, 16 entries          smtbmc bitwuzla             40 solver steps  pass, 101 s
-trk_sched      prove        2 L1 + 1 L5 channels         abc pdr                     unbounded        time-out (300 s, and 10 min alone)
-trk_sched      bmc          2 L1 + 1 L5 channels         smtbmc yices                16 cycles        time-out (300 s)
-trk_sched      bound        2 L1 + 1 L5 channels         smtbmc yices                125 cycles       time-out (step 12 at 10 min)
-jobq_end       prove        JOB_DEPTH 2                  abc pdr                     unbounded        pass, 13 s
-jobq_end       cover        JOB_DEPTH 2                  smtbmc yices                60 cycles        both covers reached, 7 s
-jobq_end       bound        JOB_DEPTH 2                  smtbmc yices                110 cycles       time-out (step 18 at 8 min)
-meas_epoch     prove        none                         none                        none             not written
-nco_epoch      prove        3 channels, 31-chip code     abc pdr                     unbounded        fail, no trace (see below)
-=============  ===========  ===========================  ==========================  ===============  ==================================
+===========  ============  ======================  ===============  ==========  ==================
+Proof        Task          Size                    Engine           Depth       Result
+===========  ============  ======================  ===============  ==========  ==================
+fifo_order   prove         WIDTH 1, 16 words       abc pdr          unbounded   time-out, 300 s
+fifo_order   bmc           WIDTH 1, 16 words       smtbmc bitwuzla  40 steps    pass, 196 s (49 s)
+trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 160 s (39 s)
+trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 271 s (62 s)
+trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 61 s (16 s)
+jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 19 s (4 s)
+jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 336 s (90 s)
+jobq_end     core_bound    JOB_DEPTH 2             abc pdr          unbounded   error, no parameter
+jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 15 s (3 s)
+jobq_end     core_cover    JOB_DEPTH 2             smtbmc yices     60 cycles   error, no parameter
+meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 32 s (8 s)
+meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 4 s
+meas_epoch   trk           2 L1 + 1 L5             abc pdr          unbounded   time-out, 300 s
+meas_epoch   trk_bmc       2 L1 + 1 L5             smtbmc yices     20 cycles   pass, 512 s (231 s)
+meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 64 s (27 s)
+nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 226 s (107 s)
+===========  ============  ======================  ===============  ==========  ==================
 
-The first four lines come from one run of ``formal/run.sh``. The others were
-run one at a time with the same .sby files, several of them with a longer
-limit than the script's 300 s, as given.
-
-In multiclock mode a solver step is one step of the global clock, and every
-clock edge takes at least two steps, so 40 steps cover at most 20 edges of
-each clock. That is enough for a full reset handshake, a segment of a few
-words and a second reset, but not for a full FIFO.
-
-Every line other than a pass is a failure of ``make formal``. The time-outs
-need a faster machine or a smaller model (fewer queue entries, helper
-invariants for PDR) before they can pass. abc bmc3 found no failure of
-nco_epoch within 12 cycles, so the failure that PDR reports lies deeper.
+``make formal`` therefore fails today, on the two time-outs and the two
+tasks that wait for the core-clock bound of the job queue. Outside
+``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task without
+finishing. For fifo_order, deeper bounded runs towards a pointer wrap were
+tried and stopped: smtbmc with bitwuzla at depth 90 had reached step 37 after
+7 minutes, and abc bmc3 at depth 100 step 30 after 7 minutes. An unbounded
+abc pdr run on fifo_order, made before the harness was reworked, ran 20
+minutes without finishing.
 
 Simulation
 ----------
 
 The same properties are written again as concurrent SVA in small testbenches
 under dv/unit/formal_sva, driven by random traffic that keeps to the proof's
-assumptions, and run through the test runner with assertions on. Pair
-contents there are sequence numbers instead of chosen values, and the FIFO
-data carries the segment and index of every word, so every pop is checked and
-not only a tagged one.
+assumptions, and run through the test runner with assertions on.
 
-=====================  ==================  ===================================================================
-Test                   Unit                Properties
-=====================  ==================  ===================================================================
-fsva_jobq_end          gnl_time_jobq       Record only for a held entry, record ends the entry, entry ends only with its record, 100-cycle bound
-fsva_trk_sched         gnl_trk_sched       Band, no issue while in the pipeline, pair order per channel, refused pair not served, 112-cycle bound
-fsva_fifo_rd_fast      gnl_async_fifo      Words in order within the segment, lost flag, fill level, read clock 12 times the write clock, 30 resets
-fsva_fifo_wr_fast      gnl_async_fifo      The same with the write clock faster than the read clock (7 ns and 10.3 ns)
-=====================  ==================  ===================================================================
+=======================  ========================  ================================================
+Test                     Unit                      Properties
+=======================  ========================  ================================================
+fsva_trk_sched           gnl_trk_sched             Band, no issue while in the pipeline, pair
+                                                   order per channel, refused pair not served,
+                                                   112-cycle bound, with every channel followed
+fsva_fifo_rd_fast        gnl_async_fifo            Words in order within the segment, lost flag,
+                                                   fill level, read clock 12 times the write
+                                                   clock, 30 resets, pointer wraps (14,717 pops)
+fsva_fifo_wr_fast        gnl_async_fifo            The same with the write clock faster than the
+                                                   read clock (7 ns and 10.3 ns), so the FIFO
+                                                   fills (17,846 pops, 11,472 words dropped)
+fsva_jobq_end            gnl_time_jobq             Record only for a held entry, record ends the
+                                                   entry, entry ends only with its record,
+                                                   100-cycle bound with samples running
+fsva_jobq_core_ms        gnl_time_jobq             The same with samples stopping for long
+                                                   stretches, CORE_MS_CYCLES = 4, a 200-cycle
+                                                   bound and at least 10 timeout records
+fsva_meas_epoch          gnl_trk, gnl_time_base    Both halves of the latch rule over 429 epochs,
+                                                   with starts and disables at random and the
+                                                   record port stalling
+fsva_meas_refused_epoch  gnl_trk, gnl_time_base    The same with one epoch pair refused by a full
+                                                   L5 ring, after which later epochs must still
+                                                   complete
+fsva_nco_epoch           gnl_trk                   Every measurement record and dump chained from
+                                                   the one before across NCO commits at random
+                                                   epochs, with a falling carrier from the first
+                                                   pair (291 commits, 955 falling wraps)
+=======================  ========================  ================================================
 
-All four pass. The NCO and epoch latch properties have no simulation
-testbench yet.
+fsva_jobq_core_ms does not build until gnl_time_jobq has CORE_MS_CYCLES and
+acq_status_e has ACQ_ABORT_TIMEOUT. fsva_meas_refused_epoch fails (see
+Weaknesses). Every other test passes.
 
-Failures
---------
+Weaknesses
+----------
 
-Measurement epoch never completes
-  Stimulus: MEAS_EN and the time base valid, MEAS_NEXT a few hundred pairs
-  ahead of SC, one enabled L1 channel.
-  Expected: i_meas_arm stays high from the arm until o_meas_done, the pair
-  with SC equal to o_meas_sc is tagged, the channel writes the latch buffer
-  and gnl_time_base moves to M_DRAIN.
-  Seen (by reading the RTL, not by a run): gnl_time_base drives o_meas_arm
-  from ``arm``, which is true only in the one cycle that leaves M_IDLE, so it
-  is a one-cycle pulse. gnl_trk tags a landing pair only while i_meas_arm is
-  high and clears meas_band_r in every cycle where it is low. The epoch pair
-  is therefore never tagged, o_meas_done never pulses, gnl_time_base stays in
-  M_ARMED, and no measurement record is ever written.
+Refused epoch pair
+  If the epoch pair of a band is refused with o_overrun, that band's pass
+  never runs, so o_meas_done never comes. gnl_time_base holds the epoch
+  armed until completion, so every later epoch is skipped until a core
+  reset. This was found by reasoning while writing the trk half, which
+  assumes it away, and fsva_meas_refused_epoch shows it: 107 epochs complete
+  before the refused pair and none after it. The specification does not say
+  what a refused epoch pair does to its epoch.
 
-NCO step reported failing without a trace
-  abc pdr returns FAIL for nco_epoch after about three minutes, but SBY
-  cannot turn the counterexample into a trace. Its witness mapping rejects
-  the unpacked array ctl_r[3:10] of gnl_trk_dp (address out of bounds). The
-  failing assertion and its stimulus are therefore not known yet, and the
-  harness itself has not been ruled out as the cause. abc bmc3 finds no
-  failure within 12 cycles.
-
-Notes
------
-
-The first FIFO runs showed that the write side can pass WR_REQ on an
-acknowledge that is still in its synchronizer from an earlier handshake.
-This happens after a read reset that lands while the read side acknowledges,
-or after a write reset while the read side is still in RD_ACK. The read side
-then sees the new request later and clears its pointer again, and within the
-40 steps run no word was lost or duplicated. The harness ties a read run to a
-segment by the request it has seen for this reason.
+Time bound of the job queue
+  A job that waits for a confirmation or serves a penalty ends only through
+  sample-counted milliseconds, so it never ends if samples stop.

@@ -1,5 +1,6 @@
 # SymbiYosys proofs, included by the top Makefile
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 3
 
 formal:
-	FORMAL_BUILD=$(abspath $(BUILD_DIR))/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh
+	FORMAL_BUILD=$(abspath $(BUILD_DIR))/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh

@@ -7,9 +7,11 @@ build=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-3}
 
-# folder, sby file and task of each proof
+# folder, sby file, task and an optional time limit of each proof. The two
+# unbounded proofs that are known to run out of time get a shorter limit, so
+# the whole run stays within about ten minutes.
 proofs=(
-  "fifo_order fifo_order prove"
+  "fifo_order fifo_order prove 300"
   "fifo_order fifo_order bmc"
   "trk_sched trk_sched prove"
   "trk_sched trk_sched bound"
@@ -21,7 +23,8 @@ proofs=(
   "jobq_end jobq_end core_cover"
   "meas_epoch meas_epoch latch"
   "meas_epoch meas_epoch latch_cover"
-  "meas_epoch meas_epoch trk"
+  "meas_epoch meas_epoch trk 300"
+  "meas_epoch meas_epoch trk_bmc"
   "meas_epoch meas_epoch trk_cover"
   "nco_epoch nco_epoch prove"
 )
@@ -31,7 +34,7 @@ if [ $# -gt 0 ]; then
   wanted=("$@")
   selected=()
   for entry in "${proofs[@]}"; do
-    read -r folder _ task <<<"$entry"
+    read -r folder _ task _ <<<"$entry"
     for want in "${wanted[@]}"; do
       if [ "$want" = "$folder" ] || [ "$want" = "${folder}_${task}" ]; then selected+=("$entry"); fi
     done
@@ -47,7 +50,7 @@ mkdir -p "$build"
 
 # One proof. A missing proof, a tool error and a time-out all count as failures.
 run_one() {
-  local folder=$1 file=$2 task=$3
+  local folder=$1 file=$2 task=$3 proof_limit=${4:-$limit}
   local name=${folder}_${task}
   local sby_file=$root/formal/$folder/$file.sby
   local work=$build/$name
@@ -58,7 +61,7 @@ run_one() {
     status="MISSING"
   else
     rm -rf "$work"
-    (cd "$root/formal/$folder" && timeout "$limit" sby -f "$file.sby" "$task" -d "$work") >"$log" 2>&1
+    (cd "$root/formal/$folder" && timeout "$proof_limit" sby -f "$file.sby" "$task" -d "$work") >"$log" 2>&1
     rc=$?
     if [ $rc -eq 124 ]; then
       status="TIMEOUT"
@@ -71,17 +74,17 @@ run_one() {
 }
 
 for entry in "${proofs[@]}"; do
-  read -r folder file task <<<"$entry"
+  read -r folder file task proof_limit <<<"$entry"
   rm -f "$build/${folder}_${task}.status"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$folder" "$file" "$task" &
+  run_one "$folder" "$file" "$task" "$proof_limit" &
 done
 wait
 
 failed=0
 passed=0
 for entry in "${proofs[@]}"; do
-  read -r folder _ task <<<"$entry"
+  read -r folder _ task _ <<<"$entry"
   name=${folder}_${task}
   status="ERROR"
   secs=0

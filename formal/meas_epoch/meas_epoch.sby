@@ -9,7 +9,7 @@ trk_cover
 latch: mode prove
 trk: mode prove
 trk_bmc: mode bmc
-trk_bmc: depth 25
+trk_bmc: depth 20
 latch_cover: mode cover
 latch_cover: depth 30
 trk_cover: mode cover

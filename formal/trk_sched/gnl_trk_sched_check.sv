@@ -19,7 +19,9 @@ module gnl_trk_sched_check
   localparam int unsigned NUM_CH = 3;
   localparam int unsigned AW = 2;
   localparam int unsigned RETIRE_LAT = 10;
-  localparam int unsigned BOUND = 112;
+  // A pass ends within PASS_LIMIT cycles of its load. With at most seven
+  // passes queued ahead, a landed pair is served within 8 x (PASS_LIMIT + 1).
+  localparam int unsigned PASS_LIMIT = 13;
 
   // Pair marks, in the two lowest pair bits. The scheduler never reads pair
   // contents, so the other bits are left free and fall out of the proof.
@@ -139,7 +141,6 @@ module gnl_trk_sched_check
   logic       served_later;
   logic       serve_held;
   logic       serve_seen;
-  logic [6:0] age;
   logic       band_issue;
   logic       tag_issue;
   logic       later_issue;
@@ -158,7 +159,6 @@ module gnl_trk_sched_check
       served_later  <= 1'b0;
       serve_held    <= 1'b0;
       serve_seen    <= 1'b0;
-      age           <= '0;
     end else if (tag_now) begin
       serve_held <= i_serve[tag_ch];
       serve_seen <= i_serve[tag_ch];
@@ -167,7 +167,6 @@ module gnl_trk_sched_check
         refusal_known <= 1'b1;
         refused       <= overrun[tag_band];
       end
-      if (age != '1) age <= age + 7'd1;
       serve_held <= serve_held && i_serve[tag_ch];
       serve_seen <= serve_seen || i_serve[tag_ch];
       if (tag_issue && iss_ch == tag_ch) served <= 1'b1;
@@ -185,11 +184,13 @@ module gnl_trk_sched_check
   logic [QDEPTH-1:0][1:0] queue_mark;
   logic [1:0][3:0]        queued_of_band;
   logic [NUM_CH-1:0]      pipe_set;
+  logic                   pipe_ok;
   logic                   active_tag_band;
   logic [1:0]             active_mark;
   logic                   tag_queued;
   logic                   tag_active;
   logic                   earlier_left;
+  logic                   later_left;
   logic                   order_ok;
   logic                   marks_ok;
 
@@ -197,6 +198,7 @@ module gnl_trk_sched_check
     queued_of_band = '0;
     tag_queued = 1'b0;
     earlier_left = 1'b0;
+    later_left = 1'b0;
     marks_ok = 1'b1;
     for (int slot = 0; slot < QDEPTH; slot++) begin
       queue_pos[slot] = 3'(slot - int'(u_sched.rd_ptr_r));
@@ -208,6 +210,7 @@ module gnl_trk_sched_check
       if (queue_tag_band[slot]) begin
         if (queue_mark[slot] == MARK_TAG) tag_queued = 1'b1;
         if (queue_mark[slot] == MARK_EARLIER) earlier_left = 1'b1;
+        if (queue_mark[slot] == MARK_LATER) later_left = 1'b1;
         if (queue_mark[slot] == 2'd3) marks_ok = 1'b0;
         if (!tag_landed && queue_mark[slot] != MARK_EARLIER) marks_ok = 1'b0;
       end
@@ -217,6 +220,7 @@ module gnl_trk_sched_check
     active_mark = u_sched.pass_r.pair[1:0];
     tag_active = active_tag_band && active_mark == MARK_TAG;
     if (active_tag_band && active_mark == MARK_EARLIER) earlier_left = 1'b1;
+    if (active_tag_band && active_mark == MARK_LATER) later_left = 1'b1;
     if (active_tag_band && (active_mark == 2'd3 || (!tag_landed && active_mark != MARK_EARLIER))) marks_ok = 1'b0;
 
     // Marks never fall along the queue, and the tag appears once
@@ -235,8 +239,13 @@ module gnl_trk_sched_check
     end
 
     pipe_set = '0;
+    pipe_ok = 1'b1;
     for (int stage = 0; stage < RETIRE_LAT; stage++) begin
       if (pipe_valid[stage]) pipe_set[pipe_ch[stage]] = 1'b1;
+      if (pipe_valid[stage] && pipe_ch[stage] >= AW'(NUM_CH)) pipe_ok = 1'b0;
+      for (int later = stage + 1; later < RETIRE_LAT; later++) begin
+        if (pipe_valid[stage] && pipe_valid[later] && pipe_ch[stage] == pipe_ch[later]) pipe_ok = 1'b0;
+      end
     end
   end
 
@@ -250,6 +259,7 @@ module gnl_trk_sched_check
       h_band_count_1 : assert (4'(u_sched.band_count_r[1]) == queued_of_band[1]
                                + 4'(u_sched.pass_active_r && u_sched.pass_r.band == 1'b1));
       h_inflight : assert (u_sched.inflight_r == pipe_set);
+      h_pipe : assert (pipe_ok);
       h_mask_band : assert (!u_sched.pass_active_r
                             || (u_sched.mask_r & (u_sched.pass_r.band ? 3'b100 : 3'b011)) == u_sched.mask_r);
       h_marks : assert (marks_ok);
@@ -257,7 +267,11 @@ module gnl_trk_sched_check
       if (refused) h_refused_known : assert (refusal_known);
       h_order : assert (order_ok);
       if (tag_queued) h_tag_waits : assert (!served && !served_later);
+      if (tag_landed && !refusal_known) begin
+        h_fresh : assert (!later_left && !served && !served_later && !tag_active);
+      end
       if (tag_active) begin
+        h_active_seen : assert (!u_sched.mask_r[tag_ch] || serve_seen);
         h_active_later : assert (!served_later);
         h_active_mask : assert (served ? !u_sched.mask_r[tag_ch] : (!serve_held || u_sched.mask_r[tag_ch]));
       end
@@ -268,6 +282,29 @@ module gnl_trk_sched_check
       if (refusal_known && !refused && !tag_queued && !tag_active)
         h_tag_finished : assert (served || !serve_held);
     end
+  end
+
+  // Cycles since the present pass was loaded. A pass channel still in the
+  // pipe at stage k can be issued in 10 - k cycles, so the stay, that wait
+  // and the channels left never add up to more than the limit.
+  logic [3:0] pass_stay;
+  logic [1:0] mask_left_count;
+  logic       stay_wait_ok;
+
+  always_comb begin
+    mask_left_count = 2'(u_sched.mask_r[0]) + 2'(u_sched.mask_r[1]) + 2'(u_sched.mask_r[2]);
+    stay_wait_ok = 1'b1;
+    for (int stage = 0; stage < RETIRE_LAT; stage++) begin
+      if (pipe_valid[stage] && u_sched.mask_r[pipe_ch[stage]]
+          && 6'(pass_stay) + 6'(RETIRE_LAT - stage) + 6'(mask_left_count) > 6'(PASS_LIMIT)) begin
+        stay_wait_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_sched.load) pass_stay <= '0;
+    else if (u_sched.pass_active_r && pass_stay != '1) pass_stay <= pass_stay + 4'd1;
   end
 
   // Properties
@@ -294,8 +331,10 @@ module gnl_trk_sched_check
       a_tag_done_first : assert (served || !serve_held || (refusal_known && refused));
     end
 `ifdef BOUNDED_PROGRESS
-    if (i_rst_n && refusal_known && !refused && age >= 7'(BOUND)) begin
-      a_tag_complete : assert (served || !serve_held);
+    if (i_rst_n && u_sched.pass_active_r) begin
+      a_pass_stay : assert (pass_stay < 4'(PASS_LIMIT));
+      h_stay_left : assert (5'(pass_stay) + 5'(mask_left_count) <= 5'(PASS_LIMIT));
+      h_stay_wait : assert (stay_wait_ok);
     end
 `endif
     if (i_rst_n) begin

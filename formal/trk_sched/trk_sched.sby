@@ -5,13 +5,15 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 bound: mode prove
+bound: depth 3
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
-bound: abc pdr
+prove: smtbmc yices
+bound: smtbmc yices
 cover: smtbmc yices
 
 [script]
