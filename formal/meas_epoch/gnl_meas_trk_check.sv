@@ -145,7 +145,7 @@ module gnl_meas_trk_check
   // Time base side: the request holds until completion and drops after it,
   // and the epoch pair of each band lands once, after the arming cycle. The
   // epoch pairs are never refused, because a refused one leaves the epoch
-  // open (see the report of this proof).
+  // open for good (fsva_meas_refused_epoch).
   always_comb begin
     if (started && i_rst_n) begin
       if (arm_q && !done_seen) assume (i_meas_arm);
