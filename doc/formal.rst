@@ -168,6 +168,8 @@ a_shown_sc                    Every record shown carries the SC of its own epoch
 a_tag_valid, a_tag_record     Record K shown is record K written (channel, band, gen, ms_count)
 a_all_shown                   Every record of an epoch is shown before the next one is armed
 a_arm_held                    The request and its SC hold until completion
+c_three, c_two_epochs         Covers: a third record shown, a second epoch armed after two
+                              records
 ============================  =================================================================
 
 The trk task runs gnl_trk with two L1 channels and one L5 channel. Pairs
@@ -191,23 +193,31 @@ a_write_once                  Each channel writes at most once per epoch
 a_write_enabled               Only a channel that is enabled, or was in the cycle before, writes
 a_done_armed                  Completion comes once per armed epoch
 a_done_landed                 Completion comes after both bands' epoch pairs landed
-a_done_complete               Every channel enabled from its band's epoch landing to completion
-                              has written
+a_done_complete               Every channel enabled from its band's epoch landing up to and
+                              including the completion cycle has written
+c_done, c_second              Covers: a completion after all three channels wrote, a second
+                              epoch armed
 ============================  =================================================================
 
 Together, the buffer becomes visible only when every channel enabled at the
 epoch has written, and a record never mixes two epochs.
 
-The latch half is proved unbounded. The trk half is not: abc pdr ran for 25
-minutes without finishing, and k-induction would need invariants over
-the scheduler queue, the datapath pipeline and the completion flags that we
-have not written. ``make formal`` runs the pdr attempt with a 300-second
-limit, so it reports a time-out, and a bounded proof of 20 cycles. Twenty
-cycles cover an arm, both epoch landings, one short pass per band and the
-completion (the trk_cover task reaches a completion with all three channels
-written at step 20), but not an epoch pair queued behind other passes. We
-have no argument that 20 cycles suffice. fsva_meas_epoch runs the whole
-property over 429 epochs.
+Both halves are proved unbounded. The latch half closes with abc pdr. For
+the trk half abc pdr ran 25 minutes without finishing, so it runs as
+k-induction at depth 4 with helper invariants h_*. They state that the
+scheduler's band counts and in-flight set match its queue and the datapath
+pipeline (each channel at most once between issue and write-back), that the
+epoch pass of each band sits in exactly one place from its landing to
+completion (queued, active, its last service in the pipeline, or the band's
+completion flag), that an epoch service comes before the last one of its
+pass, and that a channel still owed a record has exactly one place ahead of
+it (queued pass, mask of the active pass, or a service in the pipeline) and a
+channel that has written has none.
+
+An earlier version of the trk harness allowed only one epoch after reset,
+because it kept the request low for good after a completion. The request now
+drops only in the cycle after completion, and the cover c_second shows a
+second epoch being armed.
 
 NCO step at an epoch (nco_epoch)
 --------------------------------

@@ -7,9 +7,9 @@ build=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-3}
 
-# folder, sby file, task and an optional time limit of each proof. The two
-# unbounded proofs that are known to run out of time get a shorter limit, so
-# the whole run stays within about ten minutes.
+# folder, sby file, task and an optional time limit of each proof. The
+# unbounded FIFO proof is known to run out of time, so it gets a shorter
+# limit to keep the whole run within about ten minutes.
 proofs=(
   "fifo_order fifo_order prove 300"
   "fifo_order fifo_order bmc"
@@ -23,8 +23,7 @@ proofs=(
   "jobq_end jobq_end core_cover"
   "meas_epoch meas_epoch latch"
   "meas_epoch meas_epoch latch_cover"
-  "meas_epoch meas_epoch trk 300"
-  "meas_epoch meas_epoch trk_bmc"
+  "meas_epoch meas_epoch trk"
   "meas_epoch meas_epoch trk_cover"
   "nco_epoch nco_epoch prove"
 )

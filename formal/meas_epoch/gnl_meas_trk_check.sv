@@ -96,6 +96,7 @@ module gnl_meas_trk_check
 
   // Epoch state: armed, the epoch pair of each band landed, completed
   logic              arm_q;
+  logic              done_q;
   logic              done_seen;
   logic [1:0]        landed;
   logic [NUM_CH-1:0] wrote;
@@ -120,6 +121,7 @@ module gnl_meas_trk_check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arm_q     <= 1'b0;
+      done_q    <= 1'b0;
       done_seen <= 1'b0;
       landed    <= '0;
       wrote     <= '0;
@@ -127,6 +129,7 @@ module gnl_meas_trk_check
       enabled_q <= '0;
     end else begin
       arm_q     <= i_meas_arm;
+      done_q    <= meas_done;
       enabled_q <= ch_enabled;
       if (arm_rise) begin
         done_seen <= 1'b0;
@@ -142,16 +145,17 @@ module gnl_meas_trk_check
     end
   end
 
-  // Time base side: the request holds until completion and drops after it,
+  // Time base side: the request holds until completion and drops the cycle
+  // after it,
   // and the epoch pair of each band lands once, after the arming cycle. The
   // epoch pairs are never refused, because a refused one leaves the epoch
   // open for good (fsva_meas_refused_epoch).
   always_comb begin
     if (started && i_rst_n) begin
       if (arm_q && !done_seen) assume (i_meas_arm);
-      if (done_seen) assume (!i_meas_arm);
+      if (done_q) assume (!i_meas_arm);
       for (int b = 0; b < 2; b++) begin
-        if (epoch_land[b]) assume (arm_q && i_meas_arm && !landed[b]);
+        if (epoch_land[b]) assume (arm_q && i_meas_arm && !landed[b] && !done_seen);
       end
       if (epoch_land[BAND_L1]) assume (u_trk.u_sched.accept[BAND_L1]);
       if (epoch_land[BAND_L5]) assume (u_trk.u_sched.accept[BAND_L5]);
@@ -162,6 +166,143 @@ module gnl_meas_trk_check
   always_comb begin
     if (u_trk.u_dp.start_hit) begin
       assume (u_trk.u_dp.s1_r.cmt_pend && u_trk.u_dp.i_cmt_word.kind == CMT_START);
+    end
+  end
+
+  // Helper invariants, so that induction closes. They name scheduler and
+  // datapath registers but state only what the properties rely on: where the
+  // epoch pass of each band is, that nothing of an epoch is left once it is
+  // complete, and that a channel still owed a record has its service ahead.
+  localparam int unsigned QDEPTH = 2 * RING_DEPTH;
+  localparam int unsigned FIRST_CTL = 3;
+  localparam int unsigned LAST_CTL = 10;
+
+  logic [1:0][3:0]    queued_of_band;
+  logic [1:0]         epoch_queued;
+  logic [1:0][3:0]    epoch_queued_count;
+  logic [1:0]         epoch_active;
+  logic [1:0]         last_s1;
+  logic [1:0]         last_s2;
+  logic [1:0]         last_out;
+  logic [1:0][2:0]    pending;
+  logic [NUM_CH-1:0]  pipe_set;
+  logic               pipe_ok;
+  logic [NUM_CH-1:0]  owed_ok;
+  logic [NUM_CH-1:0]  wrote_ok;
+  logic               order_ok;
+
+  always_comb begin
+    logic [2:0] pos;
+    logic [11:0][2:0] chans;
+    logic [11:0] valids;
+
+    queued_of_band = '0;
+    epoch_queued_count = '0;
+    for (int slot = 0; slot < QDEPTH; slot++) begin
+      pos = 3'(slot - int'(u_trk.u_sched.rd_ptr_r));
+      if (4'(pos) < u_trk.u_sched.queue_count_r) begin
+        if (!u_trk.u_sched.queue_r[slot].band) queued_of_band[0] = queued_of_band[0] + 4'd1;
+        else queued_of_band[1] = queued_of_band[1] + 4'd1;
+        if (u_trk.u_sched.queue_r[slot].meas && !u_trk.u_sched.queue_r[slot].band)
+          epoch_queued_count[0] = epoch_queued_count[0] + 4'd1;
+        if (u_trk.u_sched.queue_r[slot].meas && u_trk.u_sched.queue_r[slot].band)
+          epoch_queued_count[1] = epoch_queued_count[1] + 4'd1;
+      end
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      epoch_queued[b] = epoch_queued_count[b] != '0;
+      epoch_active[b] = u_trk.u_sched.pass_active_r && u_trk.u_sched.pass_r.meas
+                        && u_trk.u_sched.pass_r.band == 1'(b);
+      last_s1[b] = u_trk.u_dp.s1_r.valid && u_trk.u_dp.s1_r.meas_last && u_trk.u_dp.s1_r.band == 1'(b);
+      last_s2[b] = u_trk.u_dp.s2_r.valid && u_trk.u_dp.s2_r.meas_last && u_trk.u_dp.s2_r.band == 1'(b);
+      last_out[b] = u_trk.u_dp.o_meas_last_valid && u_trk.u_dp.o_meas_last_band == 1'(b);
+      pending[b] = 3'(epoch_queued_count[b]) + 3'(epoch_active[b]) + 3'(last_s1[b]) + 3'(last_s2[b])
+                   + 3'(last_out[b]);
+    end
+
+    // Services between issue and write-back, each channel at most once
+    valids[0] = u_trk.u_dp.s1_r.valid;
+    chans[0] = 3'(u_trk.u_dp.s1_r.ch);
+    valids[1] = u_trk.u_dp.s2_r.valid;
+    chans[1] = 3'(u_trk.u_dp.s2_r.ch);
+    for (int k = FIRST_CTL; k <= LAST_CTL; k++) begin
+      valids[k-1] = u_trk.u_dp.ctl_r[k].valid;
+      chans[k-1] = 3'(u_trk.u_dp.ctl_r[k].ch);
+    end
+    valids[11:10] = '0;
+    chans[11:10] = '0;
+    pipe_set = '0;
+    pipe_ok = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      if (valids[i]) begin
+        if (chans[i] >= 3'(NUM_CH)) pipe_ok = 1'b0;
+        else pipe_set[chans[i][1:0]] = 1'b1;
+      end
+      for (int j = i + 1; j < 10; j++) begin
+        if (valids[i] && valids[j] && chans[i] == chans[j]) pipe_ok = 1'b0;
+      end
+    end
+    if (u_trk.u_dp.s1_r.valid && u_trk.u_dp.s1_r.band != (u_trk.u_dp.s1_r.ch >= 2'(NUM_L1_CH))) pipe_ok = 1'b0;
+    if (u_trk.u_dp.s2_r.valid && u_trk.u_dp.s2_r.band != (u_trk.u_dp.s2_r.ch >= 2'(NUM_L1_CH))) pipe_ok = 1'b0;
+    if (u_trk.u_dp.s1_r.valid && u_trk.u_dp.s1_r.enabled != ch_enabled[u_trk.u_dp.s1_r.ch]) pipe_ok = 1'b0;
+    if (u_trk.u_dp.s2_r.valid && u_trk.u_dp.s2_r.meas
+        && !(ch_enabled[u_trk.u_dp.s2_r.ch] || u_trk.u_dp.s2_r.start_hit)) pipe_ok = 1'b0;
+
+    // Epoch services come before the last one of their pass
+    order_ok = 1'b1;
+    if (u_trk.u_dp.s1_r.valid && u_trk.u_dp.s1_r.meas && !u_trk.u_dp.s1_r.meas_last
+        && !epoch_active[u_trk.u_dp.s1_r.band]) order_ok = 1'b0;
+    if (u_trk.u_dp.s2_r.valid && (u_trk.u_dp.s2_r.meas || u_trk.u_dp.s2_r.meas_last) && !u_trk.u_dp.s2_r.meas_last
+        && !(epoch_active[u_trk.u_dp.s2_r.band] || last_s1[u_trk.u_dp.s2_r.band])) order_ok = 1'b0;
+    if (meas_valid && !(epoch_active[meas.band] || last_s1[meas.band] || last_s2[meas.band] || last_out[meas.band]))
+      order_ok = 1'b0;
+    if (meas_valid && u_trk.u_dp.o_meas_last_valid && u_trk.u_dp.o_meas_last_band != meas.band) order_ok = 1'b0;
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic band;
+      logic ahead;
+      logic [2:0] places;
+      band = c >= NUM_L1_CH;
+      places = 3'(epoch_queued[band])
+               + 3'(epoch_active[band] && u_trk.u_sched.mask_r[c])
+               + 3'(u_trk.u_dp.s1_r.valid && u_trk.u_dp.s1_r.meas && u_trk.u_dp.s1_r.ch == 2'(c))
+               + 3'(u_trk.u_dp.s2_r.valid && u_trk.u_dp.s2_r.meas && u_trk.u_dp.s2_r.ch == 2'(c))
+               + 3'(meas_valid && meas.ch == CH_W'(c));
+      ahead = places != '0;
+      if (places > 3'd1) order_ok = 1'b0;
+      owed_ok[c] = !(held[c] && ch_enabled[c] && landed[band] && !wrote[c]) || ahead;
+      wrote_ok[c] = !wrote[c] || (landed[band] && !ahead);
+      if (held[c] && !landed[band]) wrote_ok[c] = 1'b0;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      h_queue_ptr : assert (u_trk.u_sched.wr_ptr_r
+                            == 3'(u_trk.u_sched.rd_ptr_r + 3'(u_trk.u_sched.queue_count_r)));
+      h_band_bound : assert (u_trk.u_sched.band_count_r[0] <= 3'(RING_DEPTH)
+                             && u_trk.u_sched.band_count_r[1] <= 3'(RING_DEPTH));
+      h_band_count_0 : assert (4'(u_trk.u_sched.band_count_r[0]) == queued_of_band[0]
+                               + 4'(u_trk.u_sched.pass_active_r && !u_trk.u_sched.pass_r.band));
+      h_band_count_1 : assert (4'(u_trk.u_sched.band_count_r[1]) == queued_of_band[1]
+                               + 4'(u_trk.u_sched.pass_active_r && u_trk.u_sched.pass_r.band));
+      h_mask_band : assert (!u_trk.u_sched.pass_active_r
+                            || (u_trk.u_sched.mask_r & (u_trk.u_sched.pass_r.band ? 3'b100 : 3'b011))
+                               == u_trk.u_sched.mask_r);
+      h_inflight : assert (u_trk.u_sched.inflight_r == pipe_set);
+      h_pipe : assert (pipe_ok);
+      h_order : assert (order_ok);
+      h_owed : assert (owed_ok == '1);
+      h_wrote : assert (wrote_ok == '1);
+      h_arm : assert (done_seen || landed == '0 || arm_q);
+      h_done_q : assert (!done_q || done_seen);
+      h_done_seen : assert (!done_seen || landed == 2'b11);
+      if (!landed[0] || done_seen) h_idle_0 : assert (pending[0] == '0 && !u_trk.meas_band_r[0]);
+      else if (!meas_done) h_stage_0 : assert (pending[0] + 3'(u_trk.meas_band_r[0]) == 3'd1);
+      if (!landed[1] || done_seen) h_idle_1 : assert (pending[1] == '0 && !u_trk.meas_band_r[1]);
+      else if (!meas_done) h_stage_1 : assert (pending[1] + 3'(u_trk.meas_band_r[1]) == 3'd1);
+      if (meas_done) h_done : assert (pending == '0 && u_trk.meas_band_r == '0 && !done_seen && landed == 2'b11);
     end
   end
 
@@ -178,9 +319,10 @@ module gnl_meas_trk_check
       if (meas_done) begin
         a_done_armed : assert (i_meas_arm && arm_q && !done_seen);
         a_done_landed : assert (landed == 2'b11);
-        a_done_complete : assert ((held & ~wrote) == '0);
+        a_done_complete : assert ((held_next & ~wrote) == '0);
       end
       c_done : cover (meas_done && wrote == 3'b111);
+      c_second : cover (arm_rise && done_seen);
     end
   end
 
