@@ -1,8 +1,11 @@
 Formal proofs
 =============
 
-We prove five properties with SymbiYosys at the small size that the
+We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
+Four of them are proved unbounded. The FIFO property is proved only to a
+bounded depth, and the job-queue bound without samples waits for an RTL
+change (both below).
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
 the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
@@ -72,16 +75,16 @@ a_tag_done_first              Before any channel gets a later pair, the tagged c
 a_pass_stay                   A pass ends within 13 cycles of its load (bound task)
 ============================  =================================================================
 
-The first proof attempts with abc pdr timed out. The harness then followed
-every channel and carried the full 14-bit pair as a tag, so the queue held
-about 130 bits that mattered. Tagging one channel and two pair bits brought
-that down, and the helper invariants h_* state what the properties rely on:
+The earlier harness followed every channel and carried the full 14-bit pair
+as a tag, so the queue held about 130 bits that mattered, and abc pdr timed
+out on it. Tagging one channel and two pair bits brought that down, and the
+helper invariants h_* state what the properties rely on:
 the band counts equal the passes queued and active per band, the in-flight
 set equals the channels in the write-back pipe (each at most once), the marks
 never fall along the queue and the tag appears once, and the tagged
 channel's progress matches where the tagged pass is (queued, active with the
 channel still in the mask, or gone). With these, k-induction closes at depth
-3. abc pdr still did not finish with them.
+3.
 
 The time bound is split. a_pass_stay bounds one pass to 13 active cycles. Its
 helper h_stay_wait says that the cycles a pass has been active, the cycles a
@@ -117,7 +120,7 @@ c_abort                       Cover: a record with ACQ_ABORT_TIMEOUT (core_cover
 
 The safety task (prove) leaves the millisecond tick free. The time bound is
 stated per entry state, because a single counter over the whole life of an
-entry needed more than 80 PDR frames and did not finish. a_stay allows the
+entry had not finished after 80 PDR frames and 12 minutes. a_stay allows the
 tagged entry at most limit + 1 cycles in each state, with limits of 12
 queued, 12 running, 8 in false alarm, 8 with a final result and STAY_WAIT in
 confirmation or penalty. With two attempts an entry passes through at most
@@ -236,14 +239,18 @@ counterexample maps back to a trace.
 
 The first runs reported a failure whose trace could not be replayed, because
 the witness of the unpacked control pipe did not map back to the design.
-With the pipe mapped to flops, the trace showed a_cycles failing at step 12:
-a channel with carr_phase 0x100 and a negative carrier rate wraps downward
-in its pair, the datapath correctly lowers carr_cycles by one, and the
-harness expected it to rise by seven. The harness had zero-extended the
-three-bit wrap count, while the specification counts the signed number of
-wraps. This was a modelling error of the proof, not of the RTL. With the
-count sign-extended the proof passes. The trace became the start of
-fsva_nco_epoch, which runs a falling carrier from the first pair.
+With the pipe mapped to flops, the trace showed a_cycles failing at step 12,
+with an expected carr_cycles step of 7. The harness had zero-extended the
+three-bit wrap count, so a carrier phase that wraps downward in its pair
+(a count of 3'b111) was expected to add seven cycles, where the
+specification counts the signed number of wraps and the datapath correctly
+subtracts one. This was a modelling error of the proof, not of the RTL. With
+the count sign-extended the proof passes. The case became the start of
+fsva_nco_epoch, which starts a channel at carr_phase 0x100 with a carrier
+rate of -1/16 cycle per sample, so its first pair wraps downward, and checks
+every later record. With the same zero extension put into the test's own
+model, the test fails (tried once by hand), so it tells the two readings
+apart.
 
 Asynchronous FIFO (fifo_order)
 ------------------------------
@@ -282,54 +289,54 @@ and the read side's synchronized copy of wr_req. They only decide which
 segment a read run belongs to and never enter a checked value.
 
 This property is not proved unbounded. In multiclock mode every flop gains a
-copy of its clock and data for the global clock, and abc pdr did not finish
-in 20 minutes. The bounded proof runs 40 solver steps. A clock edge takes at
+copy of its clock and data for the global clock, and abc pdr times out (300 s
+in ``make formal``, 20 minutes in an earlier run). We did not write helper
+invariants for k-induction here, as we did for the scheduler and the epoch
+latch. The bounded proof runs 40 solver steps. A clock edge takes at
 least two steps, so 40 steps cover at most 20 edges of each clock: a full
 reset handshake, a segment of a few words and a second reset, but neither a
 full FIFO nor a pointer wrap, which needs 32 accepted words. We have no
 argument that 40 steps reach every state that matters, so the bounded proof
 is evidence and not a proof of the property. A pointer wrap and a full FIFO
-are covered only by the simulation tests below. Requirement 2 of the formal
-list is therefore not met.
+are covered only by the simulation tests below. That no sample is lost or
+duplicated across the FIFO is therefore not proved.
 
 Results
 -------
 
 The figures come from one run of ``make formal`` (FORMAL_JOBS = 3) with
-yosys 0.69 and SBY 0.68 on a shared 8-core machine with a load of 35 to 44.
-The whole run took 15 minutes 43 seconds of wall-clock time and 11 minutes of
+yosys 0.69 and SBY 0.68 on a shared 8-core machine with a load of 20 to 25.
+The whole run took 6 minutes 36 seconds of wall-clock time and 6 minutes of
 processor time. It has not been timed on an idle 4-core machine. The time
-column is wall-clock time, the processor time in brackets.
+column is wall-clock time, the processor time of the engines in brackets.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
 fifo_order   prove         WIDTH 1, 16 words       abc pdr          unbounded   time-out, 300 s
-fifo_order   bmc           WIDTH 1, 16 words       smtbmc bitwuzla  40 steps    pass, 196 s (49 s)
-trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 160 s (39 s)
-trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 271 s (62 s)
-trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 61 s (16 s)
-jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 19 s (4 s)
-jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 336 s (90 s)
+fifo_order   bmc           WIDTH 1, 16 words       smtbmc bitwuzla  40 steps    pass, 89 s (43 s)
+trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 70 s (31 s)
+trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 106 s (53 s)
+trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 28 s (14 s)
+jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 7 s (4 s)
+jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 179 s (69 s)
 jobq_end     core_bound    JOB_DEPTH 2             abc pdr          unbounded   error, no parameter
-jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 15 s (3 s)
+jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 9 s (3 s)
 jobq_end     core_cover    JOB_DEPTH 2             smtbmc yices     60 cycles   error, no parameter
-meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 32 s (8 s)
-meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 4 s
-meas_epoch   trk           2 L1 + 1 L5             abc pdr          unbounded   time-out, 300 s
-meas_epoch   trk_bmc       2 L1 + 1 L5             smtbmc yices     20 cycles   pass, 512 s (231 s)
-meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 64 s (27 s)
-nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 226 s (107 s)
+meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 19 s (6 s)
+meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 3 s (1 s)
+meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 69 s (24 s)
+meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 52 s (24 s)
+nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 96 s (76 s)
 ===========  ============  ======================  ===============  ==========  ==================
 
-``make formal`` therefore fails today, on the two time-outs and the two
+``make formal`` therefore fails today, on the FIFO time-out and the two
 tasks that wait for the core-clock bound of the job queue. Outside
-``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task without
-finishing. For fifo_order, deeper bounded runs towards a pointer wrap were
-tried and stopped: smtbmc with bitwuzla at depth 90 had reached step 37 after
-7 minutes, and abc bmc3 at depth 100 step 30 after 7 minutes. An unbounded
-abc pdr run on fifo_order, made before the harness was reworked, ran 20
-minutes without finishing.
+``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task before
+its helper invariants were written, without finishing. For fifo_order,
+deeper bounded runs towards a pointer wrap were tried and stopped: smtbmc
+with bitwuzla at depth 90 had reached step 37 after 7 minutes, and abc bmc3
+at depth 100 step 30 after 7 minutes.
 
 Simulation
 ----------
