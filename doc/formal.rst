@@ -344,15 +344,15 @@ Planted faults
 Each unbounded proof was run once against a copy of the RTL with one planted
 fault, to see that it fails. The copies live only in the build folder.
 
-=============  ==========================================================  ==========================================
-Proof          Fault                                                       Outcome
-=============  ==========================================================  ==========================================
-trk_sched      The scheduler picks a channel whose service is in flight   induction fails on a_issue_free
-jobq_end       A directly written record of entry 0 leaves it held         a_stay fails at step 18 (bound task)
-meas_epoch     gnl_trk completes an epoch on the L1 band alone             induction fails on a_done_landed
-meas_epoch     The latch buffer drains while its epoch is still armed      a_shown_after_done fails at step 7
-nco_epoch      The wrap count is added to carr_cycles as unsigned          a_cycles fails at step 12
-=============  ==========================================================  ==========================================
+=============  ===========================================================  ===========================================
+Proof          Fault                                                        Outcome
+=============  ===========================================================  ===========================================
+trk_sched      The scheduler picks a channel whose service is in flight     induction fails on a_issue_free
+jobq_end       A directly written record of entry 0 leaves it held          a_stay fails at step 18 (bound task)
+meas_epoch     gnl_trk completes an epoch on the L1 band alone              induction fails on a_done_landed
+meas_epoch     The latch buffer drains while its epoch is still armed       a_shown_after_done fails at step 7
+nco_epoch      The wrap count is added to carr_cycles as unsigned           a_cycles fails at step 12
+=============  ===========================================================  ===========================================
 
 A failed induction step gives no trace from reset, but SymbiYosys reports it
 as UNKNOWN, which ``make formal`` counts as a failure.
