@@ -187,6 +187,7 @@ Bit  Name        Request refused
 10   SEED_CH     A seed with EN_L5 = 0, an L1 channel that is not L1, or an L5 channel that is absent, not L5 or enabled
 11   BAD_CMD     A CMD with more than one bit set, or a START to an enabled channel
 12   RING_CFG    A ring ADDR or SIZE write while the ring is enabled, or SIZE outside 1 to 16
+13   VMS         A search job with V above 20, because a test must fit the 20 ms snapshot
 ===  ==========  =======================================================================================================
 
 Front end, interference mitigation and decimation
@@ -250,6 +251,21 @@ Offset  Name       Type  Reset  Fields
 The chip order within a word is given in ``doc/spec/code.rst``. The host must
 not rewrite words that a running job or an enabled channel is reading, and the
 block does not check it.
+
+A ``CMEM_DATA`` write is never lost. It goes into a write buffer of four words
+in gnl_code, which writes the oldest word into the code memory in every cycle
+in which the tracking chip service does not read that word's bank. When the
+buffer is full, the write response is held until a word has left it, and
+because the slave serves one request at a time, every later request waits too.
+The chip service makes at most one request per cycle, so the hold ends after
+the first cycle without a request at most. At the full tracking load (48 L1
+and 24 L5 channels, a sample every 12 core cycles) the longest run of
+back-to-back requests is 120 cycles, when an L1 pair lands with an L5 pair and
+two more L5 pairs follow before the queue empties. A ``CMEM_DATA`` write
+response is therefore held at most 124 core cycles longer than an unheld
+write. The buffer of four takes a burst of four writes at full speed, and a
+longer burst runs at the rate the chip service leaves free (at least 72 cycles
+in every 240 at full load).
 
 Acquisition job descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,7 +484,7 @@ Acquisition jobs
 
 A write of ``JOB_SUBMIT`` copies the staged descriptor into a free queue entry.
 It is refused with QUEUE_FULL when all JOB_DEPTH entries are held. A search
-job (kind 0) is also refused with NC, VERIFY or CODE_LEN as listed in the
+job (kind 0) is also refused with NC, VERIFY, VMS or CODE_LEN as listed in the
 REFUSE table, and a capture job (kind 1) is checked for the queue and the
 hand-off channel only. An ``attempts`` value of 0 behaves as 1.
 
@@ -504,6 +520,33 @@ Milliseconds are counted in samples (one tick per 40,920 samples counted by
 the core), so a window of N ms ends between N - 1 and N ms after it starts. A
 lock and a window expiry in the same cycle count as a lock. A confirmation
 for an entry that is not waiting is ignored.
+
+Wait bound
+~~~~~~~~~~
+
+Because the windows count samples, they would never end if the samples
+stopped. An entry that waits for a confirmation or serves a penalty therefore
+also counts core milliseconds, the ticks of one free-running prescaler of
+CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of gnl_time
+so that proofs can make it small). When the entry has seen window_ms + 2 of
+these ticks (window_ms being ``confirm_ms`` or ``penalty_ms``) without its
+sample-counted window ending, the job ends:
+
+* A confirmation wait is treated like a false alarm for the channel, which is
+  disabled with a CMT_DISABLE. No further attempt is made.
+* A penalty wait needs no disable, because the false alarm before it has
+  already disabled the channel.
+* The parked result is written with status ``ACQ_ABORT_TIMEOUT``, the channel
+  is released with the record, and the entry is freed.
+
+The first tick comes 1 to CORE_MS_CYCLES cycles after the wait starts, so a
+wait ends at most (window_ms + 2) x CORE_MS_CYCLES + 2 core cycles after it
+starts, however the samples run. With samples at their product rate the
+sample-counted window always ends first, because N sample milliseconds are
+N x 491,040 core cycles, less than the (N + 1) x CORE_MS_CYCLES at which the
+bound can fire. The bound cannot fire early either when tests run the samples
+faster than real time. A window end and the bound in the same cycle count as
+the window end, and a lock and the bound in the same cycle count as a lock.
 
 Time base
 ---------
@@ -573,6 +616,31 @@ Byte  Size  Field
 
 A peak is 8 bytes: the cell value in bytes 0 to 3, the code bin in bytes 4
 and 5, the Doppler bin sign-extended to a byte in byte 6, and zero in byte 7.
+The four peaks are listed strongest first, by cell value in descending order.
+Peaks of equal value keep the order of their slots in gnl_det's peak list
+(``doc/spec/det.rst``), and empty slots, all zero, come last. For example,
+slots holding 500, 0 (empty), 900 and 500 are recorded as 900, 500 (slot 0),
+500 (slot 3) and the empty slot.
+
+``tests_run`` and ``tests_passed`` count up to 7 and then stay at 7, so a
+dwell of ten tests with eight crossings records 7 and 7. ``saturated`` is set
+when an NC cell of the last dwell reached the cell limit of 2^32 - 1
+(``doc/spec/det.rst`` says what the peaks, floor and threshold then hold).
+
+====  ==================  ================================================================
+Code  Status              Meaning
+====  ==================  ================================================================
+0x00  ACQ_ACQUIRED        Verified, handed off, and the channel confirmed lock
+0x01  ACQ_VERIFIED        Verified, without a hand-off
+0x02  ACQ_NOT_FOUND       No peak verified in any attempt
+0x03  ACQ_CAPTURED        A capture job completed
+0x04  ACQ_FALSE_ALARM     The channel did not lock, and no attempt is left
+0x10  ACQ_ABORT_RESTART   A capture was cut off by a sample restart
+0x11  ACQ_ABORT_PARITY    A snapshot parity error
+0x15  ACQ_ABORT_TIMEOUT   A confirmation or penalty wait reached its bound (see Wait bound)
+====  ==================  ================================================================
+
+Codes 0x12 to 0x14 are reserved and not written by this version.
 
 Measurement record (type 0x02), from ``meas_t``:
 
@@ -691,6 +759,12 @@ Requests that meet
      - The ring's fullness uses the new pointer from the cycle after the write.
    * - Host writes code memory that a running job or channel reads
      - Not checked. The host must avoid it.
+   * - ``CMEM_DATA`` write while the code memory's write buffer is full
+     - The write response is held until a buffered word has been written, and requests behind it wait (see Code memory). No write is lost or reordered.
+   * - Wait bound and the end of a sample-counted confirmation or penalty window in the same cycle
+     - The window end wins. A confirmation window becomes a false alarm and a penalty ends in the next attempt, with no ACQ_ABORT_TIMEOUT record.
+   * - Wait bound and a lock confirmation in the same cycle
+     - The lock wins and the record is ACQ_ACQUIRED.
 
 What was run
 ------------

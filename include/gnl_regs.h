@@ -55,7 +55,7 @@
 #define GNL_ST_CMT_DONE 16u
 
 /* Refusal causes, one sticky bit each */
-#define GNL_REFUSE_W 13u
+#define GNL_REFUSE_W 14u
 #define GNL_RF_PENDING 0u
 #define GNL_RF_MARGIN 1u
 #define GNL_RF_QUEUE_FULL 2u
@@ -69,6 +69,7 @@
 #define GNL_RF_SEED_CH 10u
 #define GNL_RF_BAD_CMD 11u
 #define GNL_RF_RING_CFG 12u
+#define GNL_RF_VMS 13u
 
 /* Time base */
 #define GNL_REG_SC_LO 0x0020u
@@ -230,6 +231,7 @@
 
 #define GNL_NC_MAX 64u
 #define GNL_VERIFY_PEAKS_MAX 4u
+#define GNL_V_MS_MAX 20u
 
 /* L1-to-L5 seeding */
 #define GNL_REG_SEED_BIAS 0x0600u

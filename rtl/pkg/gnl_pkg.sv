@@ -69,6 +69,9 @@ package gnl_pkg;
   localparam int unsigned L5_PAIR_SAMPLES = 4;
   localparam int unsigned MEAS_ALIGN = 20;
 
+  // Core cycles in one core millisecond, the wait bound's time unit
+  localparam int unsigned CORE_MS_CYCLES = 491040;
+
   // Host side
   localparam int unsigned JOB_W = 3;
   localparam int unsigned TAG_W = 16;
@@ -399,7 +402,8 @@ package gnl_pkg;
     ACQ_ABORT_PARITY   = 8'h11,
     ACQ_ABORT_HOST     = 8'h12,
     ACQ_ABORT_NO_SNAP  = 8'h13,
-    ACQ_ABORT_RESET    = 8'h14
+    ACQ_ABORT_RESET    = 8'h14,
+    ACQ_ABORT_TIMEOUT  = 8'h15
   } acq_status_e;
 
   typedef struct packed {

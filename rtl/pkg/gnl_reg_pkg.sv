@@ -56,7 +56,7 @@ package gnl_reg_pkg;
   localparam int unsigned ST_CMT_DONE = 16;
 
   // Refusal causes, one sticky bit each
-  localparam int unsigned REFUSE_W = 13;
+  localparam int unsigned REFUSE_W = 14;
   localparam int unsigned RF_PENDING = 0;
   localparam int unsigned RF_MARGIN = 1;
   localparam int unsigned RF_QUEUE_FULL = 2;
@@ -70,6 +70,7 @@ package gnl_reg_pkg;
   localparam int unsigned RF_SEED_CH = 10;
   localparam int unsigned RF_BAD_CMD = 11;
   localparam int unsigned RF_RING_CFG = 12;
+  localparam int unsigned RF_VMS = 13;
 
   // Time base
   localparam logic [15:0] REG_SC_LO = 16'h0020;
@@ -231,6 +232,7 @@ package gnl_reg_pkg;
 
   localparam int unsigned NC_MAX = 64;
   localparam int unsigned VERIFY_PEAKS_MAX = 4;
+  localparam int unsigned V_MS_MAX = 20;
 
   // L1-to-L5 seeding
   localparam logic [15:0] REG_SEED_BIAS = 16'h0600;
