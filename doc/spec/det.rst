@@ -19,7 +19,9 @@ Jobs
 
 gnl_time offers a job with ``i_job_valid`` and ``i_job`` (``job_issue_t``), and
 ``o_job_ready`` is high only while the engine is idle. Every accepted job ends
-in exactly one ``o_res`` (``acq_result_t``), held until ``i_res_ready``. While
+in exactly one ``o_res`` (``acq_result_t``), held until ``i_res_ready``. The
+record's peaks are put in order by a two-stage compare network, so
+``o_res_valid`` rises two cycles after the job's last step. While
 ``i_res_ready`` is low the engine waits and takes no new job. ``o_busy`` is high
 from acceptance until the result is taken.
 
@@ -79,8 +81,14 @@ start of the job, or the snapshot already held). Every later segment,
 including segment 0 of each later pass, waits until ``i_pass_done`` has come
 for all segments issued, then takes a capture and is issued once it has
 completed. The order is therefore segment, capture, segment, capture and so
-on, for example 32 segments and 31 captures in a 16-pass search at NC = 24. A
-capture that aborts ends the job as ACQ_ABORT_RESTART.
+on, for example 32 segments and 31 captures in a 16-pass search at NC = 24.
+
+A capture that aborts between two segments leaves the pass partly
+accumulated in the NC RAM, without its last millisecond. We then abort as for
+a parity error (see Errors), so gnl_dfft drops the partial cells and never
+evaluates them, and the job ends with one ACQ_ABORT_RESTART record. Without
+the abort, the first millisecond of the next job's first pass would read the
+partial cells as the evaluation stream of a pass that never ended.
 
 gnl_dfft adds the segments into the same NC cells, so the floor, the
 evaluation and the peak list see one pass of nc_ms milliseconds. Only
@@ -133,8 +141,8 @@ p x NUM_LANES + lane >= bin_count. For every unmasked lane we
   bin k, and offer it to the peak list. With ``search_thresh_en`` set only a
   candidate above R is offered.
 
-The peak list has four slots, each holding bin, Doppler, value, and the floor,
-threshold and capture SC of its pass. It is cleared at the start of every dwell. A
+The peak list has four slots (0 to 3), each holding bin, Doppler, value, and
+the floor, threshold and capture SC of its pass. It is cleared at the start of every dwell. A
 candidate is near a listed peak when their code bins differ by 0 or 1,
 circularly over 2 CODE_CHIPS bins (bins 2,045 and 0 are neighbours), whatever
 the Doppler bins. Then:
@@ -147,6 +155,27 @@ the Doppler bins. Then:
 
 Taking the lane's largest cell first gives the same list as offering all 64
 cells in bin order, because cells of one lane are always near each other.
+
+Saturated dwells
+~~~~~~~~~~~~~~~~
+
+gnl_dfft stops an NC cell at 2^32 - 1 rather than letting it wrap, and flags
+the word that holds it. The record's ``saturated`` bit is set when any word
+of the last dwell that gnl_acq did not mask held such a cell, in a search
+pass or a test pass. Lanes past bin_count count too, as they do for the
+floor. Everything else follows the rules above with the saturated value,
+which gives the following:
+
+- The floor is the mean of the cells as stored, so saturated cells enter it
+  at 2^32 - 1 and the floor is too low by whatever they lost.
+- A lane with several saturated cells offers the first of them, in Doppler
+  bin order k = 0 to 63, which need not be the true Doppler bin.
+- A saturated peak is never replaced by another saturated neighbour, because
+  a replacement must be strictly larger. Saturated candidates that are not
+  near a listed peak fill the empty slots and then cannot displace a
+  saturated smallest entry.
+- When R itself saturates at 2^32 - 1, no cell crosses, in the search or in
+  a test.
 
 Verification
 ------------
@@ -234,16 +263,17 @@ then has handoff = 1, and gnl_time holds it until the channel confirms.
      - SC of the last dwell's capture (the one segment 0 of pass 0 was read
        from).
    * - peaks
-     - The four slots of the last dwell (bin, Doppler, value), zero when
-       empty.
+     - The four slots of the last dwell (bin, Doppler, value), strongest
+       first: by value in descending order, equal values in slot order,
+       and empty slots (all zero) last.
    * - floor, threshold
      - Floor and R of the first peak picked, zero if none.
    * - crossings
      - Crossing cells of the last dwell's search passes.
    * - tests_run, tests_passed, peaks_verified
      - Tests run, tests crossed and peaks tried in the last dwell. The
-       fields are three bits wide and the two test counts keep only their
-       low three bits, so ten tests read as 2.
+       fields are three bits wide and the two test counts stop at 7, so ten
+       tests read as 7.
    * - cycles
      - Core cycles from acceptance to the record, captures included.
 
@@ -253,7 +283,15 @@ Errors
 ``i_parity_err`` in any state between acceptance and the record pulses
 ``o_acq_abort`` (which clears gnl_acq and gnl_dfft), clears the evaluation
 state and the snapshot-valid flag, waits for gnl_dfft to go idle, and ends the
-job with ACQ_ABORT_PARITY. Its record carries zero peaks and counts.
+job with ACQ_ABORT_PARITY. ``i_cap_abort`` does the same and ends the job
+with ACQ_ABORT_RESTART, whichever capture of the job it cuts off (the
+dwell's, a segment's, a test's or a re-dwell's). The capture has already
+cleared the snapshot-valid flag.
+
+An aborted job's record carries the job, tag, status, attempt (including
+re-dwells started), capture_sc of the last completed dwell capture and
+cycles. Its peaks, floor, threshold, crossings, test counts, peaks_verified
+and saturated are zero.
 
 Ports added to the plan
 -----------------------
@@ -293,7 +331,7 @@ Verification
      - The same bench with the stand-in holding two passes, as gnl_acq does,
        so the FFT sets the pace as it does at 128 lanes. Five jobs: NC = 1
        across the bin wrap with three 1 ms tests and a hand-off, two weak
-       peaks of five 1 ms tests each (ten tests, recorded as 2), NC = 1 with
+       peaks of five 1 ms tests each (ten tests, recorded as 7), NC = 1 with
        a masked last pass and a re-dwell, NC = 2 with the search threshold,
        and NC = 64 in segments of 20, 20, 20 and 4 ms with a capture for the
        verification. Compared with ``det_model.py`` like det_model_jobs.
@@ -304,6 +342,19 @@ Verification
        own capture SCs set their test windows, and a re-dwell. NC = 21 with a
        masked last pass and the search threshold. Every segment's flags are
        compared too.
+   * - det_model_abort
+     - The same bench with two passes held. Captures cut off in mid-job,
+       each followed by a plain search that would evaluate whatever the
+       abort left behind: between the two segments of pass 1 of an NC = 24
+       search, the first test capture of a verification past the snapshot,
+       a re-dwell's capture, and the first segment's capture. Each aborted
+       job must end in one ACQ_ABORT_RESTART record with zero peaks and
+       counts, and the next job's record must match the model.
+   * - det_model_saturated
+     - The same bench with two passes held. A saturated lane at NC = 20, an
+       NC = 40 dwell whose signal bin and both neighbours saturate so equal
+       peaks meet in the list, saturated 20 ms tests, and two peaks of seven
+       tests each so the test counts stop at 7.
    * - acqh_l128_full
      - gnl_code, gnl_acq, gnl_dfft and gnl_det at 128 lanes, full-range 10 ms
        search of a simulated C/A PRN at 47 dB-Hz. Checks the peak against the

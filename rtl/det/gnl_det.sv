@@ -51,6 +51,8 @@ module gnl_det
 );
 
   localparam int unsigned CODE_BINS = 2 * CODE_CHIPS;
+  localparam logic [2:0] COUNT_MAX = 3'd7;
+  localparam logic [1:0] SETTLE_CYCLES = 2'd2;
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_CAP_WAIT,
@@ -90,6 +92,7 @@ module gnl_det
   logic        [         31:0]           cycles_r;
   logic        [          3:0]           attempt_r;
   acq_status_e                           status_r;
+  acq_status_e                           abort_status_r;
   logic                                  flush_sent_r;
 
   // Pass bookkeeping
@@ -282,6 +285,7 @@ module gnl_det
       cycles_r          <= '0;
       attempt_r         <= '0;
       status_r          <= ACQ_NOT_FOUND;
+      abort_status_r    <= ACQ_ABORT_PARITY;
       flush_sent_r      <= 1'b0;
       passes_r          <= '0;
       issued_r          <= '0;
@@ -398,10 +402,14 @@ module gnl_det
           end
         end
 
+        // A capture cut off by a restart can leave a partly accumulated pass or an
+        // unflushed test in gnl_dfft, so it ends through the abort path as well.
         ST_CAP_RUN: begin
           if (i_cap_abort) begin
-            status_r <= ACQ_ABORT_RESTART;
-            state_r  <= ST_RESULT;
+            abort_status_r <= ACQ_ABORT_RESTART;
+            o_acq_abort    <= 1'b1;
+            eval_clear     <= 1'b1;
+            state_r        <= ST_ABORT;
           end else if (i_cap_done) begin
             snap_valid_r <= 1'b1;
             cap_sc_r     <= i_cap_sc;
@@ -550,10 +558,10 @@ module gnl_det
             flush_sent_r <= 1'b1;
           end
           if (pass_eval) begin
-            tests_run_r <= tests_run_r + 3'd1;
+            if (tests_run_r != COUNT_MAX) tests_run_r <= tests_run_r + 3'd1;
             if (pass_cross) begin
-              tests_passed_r <= tests_passed_r + 3'd1;
-              peak_pass_r    <= peak_pass_r + 3'd1;
+              if (tests_passed_r != COUNT_MAX) tests_passed_r <= tests_passed_r + 3'd1;
+              peak_pass_r <= peak_pass_r + 3'd1;
             end
           end
           if (flush_sent_r && evaluated_r == issued_r && eval_idle) begin
@@ -612,17 +620,24 @@ module gnl_det
         end
 
         ST_RESULT: begin
-          if (i_res_ready) begin
+          if (o_res_valid && i_res_ready) begin
             state_r <= ST_IDLE;
           end
         end
 
+        // An aborted job's record carries no peaks and no counts
         ST_ABORT: begin
           issued_r <= '0;
           done_r   <= '0;
           if (i_dfft_idle && eval_idle) begin
-            status_r <= ACQ_ABORT_PARITY;
-            state_r  <= ST_RESULT;
+            status_r       <= abort_status_r;
+            tests_run_r    <= '0;
+            tests_passed_r <= '0;
+            peaks_done_r   <= '0;
+            saturated_r    <= 1'b0;
+            best_floor_r   <= '0;
+            best_thresh_r  <= '0;
+            state_r        <= ST_RESULT;
           end
         end
 
@@ -632,10 +647,11 @@ module gnl_det
       // A snapshot parity error ends the job wherever it is
       if (i_parity_err && state_r != ST_IDLE && state_r != ST_RESULT && state_r != ST_ABORT
           && state_r != ST_HANDOFF) begin
-        o_acq_abort  <= 1'b1;
-        eval_clear   <= 1'b1;
-        snap_valid_r <= 1'b0;
-        state_r      <= ST_ABORT;
+        o_acq_abort    <= 1'b1;
+        eval_clear     <= 1'b1;
+        snap_valid_r   <= 1'b0;
+        abort_status_r <= ACQ_ABORT_PARITY;
+        state_r        <= ST_ABORT;
       end
     end
   end
@@ -654,20 +670,54 @@ module gnl_det
     o_ho.code        = job_r.job.code;
   end
 
-  assign o_res_valid = state_r == ST_RESULT;
+  // Record peaks, strongest first. Slot j goes before slot i when it holds a peak
+  // and i does not, or holds a larger value, or the same value in a lower slot.
+  // The two stages settle while the record waits in ST_RESULT.
+  peak_t [MAX_PEAKS-1:0]                rec_slot_r;
+  logic  [MAX_PEAKS-1:0][MAX_PEAKS-1:0] before_r;
+  peak_t [MAX_PEAKS-1:0]                rec_peaks_r;
+  logic  [          1:0]                settle_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < MAX_PEAKS; i++) begin
+      rec_slot_r[i] <= peak_valid[i] ? peaks[i] : '0;
+      for (int j = 0; j < MAX_PEAKS; j++) begin
+        before_r[i][j] <= (j != i) && (peak_valid[j] && !peak_valid[i]
+            || peak_valid[j] == peak_valid[i]
+            && (peaks[j].value > peaks[i].value || peaks[j].value == peaks[i].value && j < i));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < MAX_PEAKS; r++) begin
+      rec_peaks_r[r] <= '0;
+      for (int i = 0; i < MAX_PEAKS; i++) begin
+        if ($countones(before_r[i]) == r) rec_peaks_r[r] <= rec_slot_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != ST_RESULT) begin
+      settle_r <= '0;
+    end else if (settle_r != SETTLE_CYCLES) begin
+      settle_r <= settle_r + 2'd1;
+    end
+  end
+
+  assign o_res_valid = state_r == ST_RESULT && settle_r == SETTLE_CYCLES;
 
   always_comb begin
-    o_res            = '0;
-    o_res.job        = job_r.index;
-    o_res.tag        = job_r.job.tag;
-    o_res.status     = status_r;
-    o_res.attempt    = attempt_r;
-    o_res.saturated  = saturated_r || ev_saturated;
-    o_res.handoff    = status_r == ACQ_VERIFIED && job_r.job.handoff_en;
-    o_res.capture_sc = dwell_sc_r;
-    for (int i = 0; i < MAX_PEAKS; i++) begin
-      o_res.peaks[i] = peak_valid[i] ? peaks[i] : '0;
-    end
+    o_res                = '0;
+    o_res.job            = job_r.index;
+    o_res.tag            = job_r.job.tag;
+    o_res.status         = status_r;
+    o_res.attempt        = attempt_r;
+    o_res.saturated      = saturated_r || ev_saturated;
+    o_res.handoff        = status_r == ACQ_VERIFIED && job_r.job.handoff_en;
+    o_res.capture_sc     = dwell_sc_r;
+    o_res.peaks          = rec_peaks_r;
     o_res.floor          = best_floor_r;
     o_res.threshold      = best_thresh_r;
     o_res.crossings      = crossings;
@@ -681,6 +731,15 @@ module gnl_det
   a_job_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job_valid && o_job_ready |=> state_r != ST_IDLE);
+
+  a_peaks_still_in_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_RESULT && $past(
+      state_r == ST_RESULT
+  ) |-> $stable(
+      peaks
+  ) && $stable(
+      peak_valid
+  ));
 
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

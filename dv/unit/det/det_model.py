@@ -11,7 +11,7 @@ import dfft_model as fft  # noqa: E402
 NC_FULL = (1 << 32) - 1
 SNAP_MS = 20
 MAX_PEAKS = 4
-COUNT_MASK = 7  # three-bit record fields
+COUNT_MAX = 7  # three-bit record fields saturate
 ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED = 0x01, 0x02, 0x03
 ACQ_ABORT_RESTART, ACQ_ABORT_PARITY = 0x10, 0x11
 DOPP_BIN_RATE = 1016800
@@ -27,6 +27,16 @@ def floor_and_threshold(cell_sum, lanes, alpha):
     floor = min(((cell_sum >> 6) * recip(lanes)) >> 24, NC_FULL)
     thresh = min((alpha * floor) >> 12, NC_FULL)
     return floor, thresh
+
+
+def record_peaks(slots):
+    """The record lists peaks by value, largest first, equal values in slot order, empty slots last."""
+    order = sorted(range(MAX_PEAKS), key=lambda i: (slots[i] is None, -(slots[i][2] if slots[i] else 0), i))
+    return [(slots[i][0], slots[i][1], slots[i][2]) if slots[i] else (0, 0, 0) for i in order]
+
+
+class CaptureAbort(Exception):
+    pass
 
 
 def near(bin_a, bin_b, bins):
@@ -165,33 +175,47 @@ class DetModel:
         self.dwell_sc = 0
         self.pass_log = []
         self.partial_source = None
+        self.job_captures = 0
+        self.cap_abort = 0
 
-    def capture(self, abort):
+    def capture(self):
+        """One capture of the current job; cap_abort = n cuts off the job's n-th capture."""
         self.snap_valid = False
-        if abort:
-            return False
+        self.job_captures += 1
+        if self.job_captures == self.cap_abort:
+            raise CaptureAbort
         self.captures += 1
         self.cap_sc = capture_sc(self.captures)
         self.snap_valid = True
         return True
 
     def run_job(self, job):
+        self.job_captures = 0
+        self.cap_abort = job["cap_abort"]
+        self.attempt_now = job["attempt"]
+        try:
+            return self.run_job_body(job)
+        except CaptureAbort:
+            # an aborted job's record carries no peaks and no counts
+            rec = dict(job=job["index"], tag=job["tag"], status=ACQ_ABORT_RESTART, attempt=self.attempt_now,
+                       saturated=0, handoff=0, capture_sc=self.dwell_sc, peaks=[(0, 0, 0)] * 4,
+                       floor=0, threshold=0, crossings=0, tests_run=0, tests_passed=0,
+                       peaks_verified=0)
+            return rec, None
+
+    def run_job_body(self, job):
         rec = dict(job=job["index"], tag=job["tag"], status=ACQ_NOT_FOUND, attempt=job["attempt"],
                    saturated=0, handoff=0, capture_sc=self.dwell_sc, peaks=[(0, 0, 0)] * 4,
                    floor=0, threshold=0, crossings=0, tests_run=0, tests_passed=0,
                    peaks_verified=0)
         ho = None
         if job["kind"] == 1:
-            if not self.capture(job["cap_abort"]):
-                rec["status"] = ACQ_ABORT_RESTART
-                return rec, ho
+            self.capture()
             self.dwell_sc = self.cap_sc
             rec.update(status=ACQ_CAPTURED, capture_sc=self.dwell_sc)
             return rec, ho
         if not self.snap_valid or job["new_capture"] or job["force_capture"]:
-            if not self.capture(job["cap_abort"]):
-                rec["status"] = ACQ_ABORT_RESTART
-                return rec, ho
+            self.capture()
         self.dwell_sc = self.cap_sc
         if self.partial_source is not None:
             partial = self.partial_source(self, job)
@@ -221,8 +245,7 @@ class DetModel:
                 cells = None
                 for seg, seg_nc in enumerate(seg_lengths):
                     if len(seg_lengths) > 1 and (p > 0 or seg > 0):
-                        if not self.capture(False):
-                            raise AssertionError
+                        self.capture()
                     if seg == 0:
                         pass_sc = self.cap_sc
                     self.pass_log.append((start, seg_nc, 0, int(seg > 0), int(seg + 1 < len(seg_lengths))))
@@ -259,8 +282,7 @@ class DetModel:
                 crossed = 0
                 for t in range(job["a_tests"]):
                     if not fits and (t == 0 or ms + job["v_ms"] > SNAP_MS):
-                        if not self.capture(False):
-                            raise AssertionError
+                        self.capture()
                         ms = 0
                     tbin = drift_bin(peak[0], peak[1], job["centre_rate"], self.cap_sc, peak[5], ms, bins)
                     start = (tbin - lanes // 2) % bins
@@ -277,10 +299,10 @@ class DetModel:
                 if crossed >= job["b_needed"]:
                     verified = peak
                     break
-            rec.update(peaks=[(s[0], s[1], s[2]) if s else (0, 0, 0) for s in plist.slots],
+            rec.update(peaks=record_peaks(plist.slots),
                        floor=best[3] if best else 0, threshold=best[4] if best else 0,
-                       crossings=crossings, tests_run=tests_run & COUNT_MASK,
-                       tests_passed=tests_passed & COUNT_MASK,
+                       crossings=crossings, tests_run=min(tests_run, COUNT_MAX),
+                       tests_passed=min(tests_passed, COUNT_MAX),
                        peaks_verified=peaks_done, saturated=int(saturated))
             if verified is not None:
                 rec["status"] = ACQ_VERIFIED
@@ -293,7 +315,8 @@ class DetModel:
                 return rec, ho
             if attempt + 1 < job["attempts"]:
                 attempt += 1
-                self.capture(False)
+                self.attempt_now = attempt
+                self.capture()
                 self.dwell_sc = self.cap_sc
                 continue
             rec["status"] = ACQ_NOT_FOUND

@@ -82,11 +82,46 @@ JOBS_SEG = [
 ]
 
 
+# Capture aborts in mid-job: each aborted job is followed by a plain search that would
+# evaluate whatever the abort left in the NC cells
+JOBS_ABORT = [
+    # NC = 24 over three passes, the capture before pass 1's second segment aborts
+    job(index=0, tag=0x401, nc_ms=24, start_bin=2030, bin_count=24, sig_bin=3, sig_k=0, sig_amp=20, cap_abort=4,
+        seed=41),
+    job(index=1, tag=0x402, nc_ms=3, start_bin=0, bin_count=24, sig_bin=14, sig_k=7, sig_amp=40, seed=43),
+    # verification past the snapshot, the first test's capture aborts after the search
+    job(index=2, tag=0x403, nc_ms=8, v_ms=5, start_bin=300, bin_count=16, sig_bin=306, sig_k=50, sig_amp=40,
+        new_capture=1, cap_abort=2, seed=45),
+    job(index=3, tag=0x404, nc_ms=2, start_bin=40, bin_count=16, sig_bin=47, sig_k=33, sig_amp=40, seed=47),
+    # the re-dwell's capture aborts
+    job(index=1, tag=0x405, nc_ms=3, sig_amp=0, attempts=2, new_capture=1, cap_abort=2, alpha=60000, seed=49),
+    # the first segment's capture of pass 0 aborts, before any pass
+    job(index=2, tag=0x406, nc_ms=21, bin_count=8, new_capture=1, cap_abort=1, seed=51),
+    job(index=3, tag=0x407, nc_ms=1, v_ms=1, start_bin=1000, bin_count=16, sig_bin=1009, sig_k=20, sig_amp=60,
+        seed=53),
+]
+
+# Dwells whose NC cells saturate at 2^32 - 1
+JOBS_SAT = [
+    # one saturated lane at NC = 20, verified on 2 ms tests that do not saturate
+    job(index=0, tag=0x501, nc_ms=20, start_bin=0, bin_count=24, sig_bin=9, sig_k=0, sig_amp=520, seed=61),
+    # NC = 40 in segments with the signal and both neighbours saturated, so equal peaks meet
+    job(index=1, tag=0x502, nc_ms=40, start_bin=2040, bin_count=24, sig_bin=2045, sig_k=0, sig_amp=600,
+        seed=63),
+    # saturated 20 ms tests on their own captures
+    job(index=2, tag=0x503, nc_ms=10, v_ms=20, a_tests=2, b_needed=2, start_bin=600, bin_count=16, sig_bin=611,
+        sig_k=0, sig_amp=600, seed=65),
+    # eight 1 ms tests per peak on two weak peaks, so the test counts stop at 7
+    job(index=3, tag=0x504, nc_ms=2, v_ms=1, a_tests=7, b_needed=7, start_bin=200, bin_count=32, sig_bin=210,
+        sig_k=3, sig_amp=6, seed=67),
+]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--set", choices=("base", "nc1", "segments"), default="base")
+    parser.add_argument("--set", choices=("base", "nc1", "segments", "abort", "sat"), default="base")
     args = parser.parse_args()
-    jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG}[args.set]
+    jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG, "abort": JOBS_ABORT, "sat": JOBS_SAT}[args.set]
     det = model.DetModel(LANES, CODE_CHIPS)
     with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
         fj.write(f"{len(jobs)}\n")

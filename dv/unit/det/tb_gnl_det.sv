@@ -133,6 +133,7 @@ module tb_gnl_det;
   int tone[$][4][31];
   int cur;
   int captures = 0;
+  int job_captures = 0;
   int fout;
   int cycles = 0;
 
@@ -149,15 +150,16 @@ module tb_gnl_det;
     return v > 511 ? 511 : v < -512 ? -512 : v;
   endfunction
 
-  // Capture responder
+  // Capture responder, cap_abort = n cuts off the job's n-th capture
   initial begin
     forever begin
       @(posedge clk);
       if (cap_start) begin
         cap_busy <= 1'b1;
+        job_captures = job_captures + 1;
         repeat (40) @(posedge clk);
         cap_busy <= 1'b0;
-        if (fields[cur][19] != 0) begin
+        if (fields[cur][19] == longint'(job_captures)) begin
           cap_abort <= 1'b1;
         end else begin
           captures = captures + 1;
@@ -337,6 +339,7 @@ module tb_gnl_det;
       ji.job.attempts          = 4'(fields[cur][16]);
       ji.attempt               = 4'(fields[cur][17]);
       ji.force_capture         = fields[cur][18] != 0;
+      job_captures = 0;
       job_issue <= ji;
       job_valid <= 1'b1;
       @(posedge clk);
