@@ -55,15 +55,17 @@
   //   WAITW beats [cycles]        wait until this many beats of a burst are accepted, decimal
   //   RECS name count             records of a ring collected so far, decimal
   //   WAITRECS name count cycles  wait until a ring holds this many records, failing after cycles, decimal
-  //   TRACE on                    traces of the nets between units, 1 all, 2 acquisition only, 0 off
+  //   TRACE on                    traces of the nets between units, 1 all, 2 acquisition only,
+  //                               3 tracking only, 0 off
   //   STUCK band mask value       force ADC bits {i, q} of band 0 or 1
   //   HOLDCORE samples            stop the core clock for this many sample cycles, decimal
-  task automatic run_script(string path);
-    int          fd;
-    int          line_no;
-    string       line;
+  //   WAITF entry cycles          wait until SC reaches the pop of this sample file entry, decimal
+  //   SCLK on                     stop (0) or run (1) the sample clock
+  //   WAITREG addr data mask cyc  poll a register until it matches under the mask, cycles decimal
+  // One script line. A table line carries its key in front, which the
+  // caller has already stripped.
+  task automatic run_op(string line, int line_no);
     string       op;
-    int          fields;
     logic [31:0] a;
     logic [31:0] b;
     logic [31:0] c;
@@ -74,20 +76,7 @@
     logic [ 1:0] bresp;
     string       text;
 
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_fail($sformatf("cannot open host script %s", path));
-      return;
-    end
-    line_no = 0;
-    while ($fgets(line, fd) != 0) begin
-      line_no++;
-      if (host.timeouts >= 4) begin
-        tb_fail($sformatf("host interface does not answer, script stopped at line %0d", line_no));
-        break;
-      end
-      if (line.len() < 2 || line[0] == "#") continue;
-      fields = $sscanf(line, "%s", op);
+    void'($sscanf(line, "%s", op));
       case (op)
         "W": begin
           void'($sscanf(line, "%s %h %h %h", op, a, b, c));
@@ -205,8 +194,8 @@
         end
         "TRACE": begin
           void'($sscanf(line, "%s %d", op, a));
-          if (a != 0 && !trace) open_traces(a != 2);
-          if (a == 0 && trace) close_traces();
+          if (a != 0 && !trace && !trace_track) open_traces(a);
+          if (a == 0 && (trace || trace_track)) close_traces();
         end
         "STUCK": begin
           void'($sscanf(line, "%s %d %h %h", op, a, b, c));
@@ -229,8 +218,98 @@
           void'($sscanf(line, "%s %s", op, text));
           u_adc.open(text, 0, 1, "adc_log.txt");
         end
-        default: tb_fail($sformatf("%s line %0d: unknown operation %s", path, line_no, op));
+        "WAITF": begin
+          void'($sscanf(line, "%s %d %d", op, a, b));
+          c = 0;
+          while (file_sc < 0 || longint'(u_dut.sc) < file_sc + longint'(a)) begin
+            @(posedge core_clk);
+            if (++c > b) begin
+              tb_fail($sformatf("line %0d: SC did not reach the file entry %0d within %0d cycles", line_no, a, b));
+              break;
+            end
+          end
+        end
+        "SCLK": begin
+          void'($sscanf(line, "%s %d", op, a));
+          sample_clk_hold = a == 0;
+        end
+        "WAITREG": begin
+          // Poll a register until it matches under the mask
+          void'($sscanf(line, "%s %h %h %h %d", op, a, b, c, d));
+          e = 0;
+          forever begin
+            host.read(a[15:0], rdata, rresp);
+            if (rresp === RESP_OKAY && (rdata & c) === (b & c)) break;
+            e += 64;
+            if (e > d) begin
+              tb_fail($sformatf("line %0d: %h = %h, not %h under mask %h within %0d cycles", line_no, a[15:0],
+                                rdata, b, c, d));
+              break;
+            end
+            wait_core(60);
+          end
+        end
+        default: tb_fail($sformatf("line %0d: unknown operation %s", line_no, op));
       endcase
+  endtask
+
+  // Host script written by a generator, one operation per line (see run_op).
+  //   TAB file cycles             once the first sample file entry has popped, run the lines of a
+  //                               table whose first number (decimal) is the SC of that entry
+  task automatic run_script(string path);
+    int    fd;
+    int    table_fd;
+    int    line_no;
+    string line;
+    string op;
+    string text;
+    longint key;
+    longint waited;
+    int    skip;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_fail($sformatf("cannot open host script %s", path));
+      return;
+    end
+    line_no = 0;
+    while ($fgets(line, fd) != 0) begin
+      line_no++;
+      if (host.timeouts >= 4) begin
+        tb_fail($sformatf("host interface does not answer, script stopped at line %0d", line_no));
+        break;
+      end
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", op));
+      if (op != "TAB") begin
+        run_op(line, line_no);
+        continue;
+      end
+      void'($sscanf(line, "%s %s %d", op, text, waited));
+      while (file_sc < 0 && waited > 0) begin
+        @(posedge core_clk);
+        waited--;
+      end
+      if (file_sc < 0) begin
+        tb_fail($sformatf("line %0d: the sample file never reached the core", line_no));
+        continue;
+      end
+      table_fd = $fopen(text, "r");
+      if (table_fd == 0) begin
+        tb_fail($sformatf("line %0d: cannot open table %s", line_no, text));
+        continue;
+      end
+      skip = 0;
+      while ($fgets(line, table_fd) != 0) begin
+        if ($sscanf(line, "%d", key) != 1 || key != file_sc) continue;
+        // Drop the key and the blanks after it
+        while (skip < line.len() && line[skip] != " ") skip++;
+        while (skip < line.len() && line[skip] == " ") skip++;
+        run_op(line.substr(skip, line.len() - 1), line_no);
+        skip = 0;
+        key  = -1;
+      end
+      $fclose(table_fd);
     end
     $fclose(fd);
   endtask

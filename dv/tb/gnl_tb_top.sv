@@ -19,6 +19,7 @@ module gnl_tb_top #(
   logic        core_clk = 1'b0;
   logic        sample_clk = 1'b0;
   bit          core_clk_hold = 0;
+  bit          sample_clk_hold = 0;
   int unsigned sample_div = 12;
   int unsigned sample_skew_ps = 7;
   int unsigned sample_phase_ps = 613;
@@ -46,7 +47,8 @@ module gnl_tb_top #(
     period = sample_div * CORE_PERIOD_PS + sample_skew_ps;
     #(sample_phase_ps);
     forever begin
-      #(period / 2) sample_clk = 1'b1;
+      #(period / 2);
+      if (!sample_clk_hold) sample_clk = 1'b1;
       #(period - period / 2) sample_clk = 1'b0;
     end
   end
@@ -172,6 +174,8 @@ module gnl_tb_top #(
   // Traces of the nets between units
   bit trace = 0;
   bit trace_path = 0;
+  bit trace_track = 0;
+  int trk_fd = 0;
   int fe_fd = 0;
   int imit_fd = 0;
   int imit_l5_fd = 0;
@@ -182,9 +186,22 @@ module gnl_tb_top #(
   int mark_fd = 0;
   int snap_fd = 0;
 
-  function automatic void open_traces(bit path_too = 1);
-    trace      = 1;
-    trace_path = path_too;
+  // Mode 1 traces everything, 2 the acquisition nets, 3 the tracking nets
+  // and 4 both of those
+  function automatic void open_traces(int mode = 1);
+    trace       = mode != 3;
+    trace_path  = mode == 1;
+    trace_track = mode >= 3;
+    if (trace_track) begin
+      trk_fd     = $fopen("trace_track.txt", "w");
+      l1_pair_fd = $fopen("trace_l1_pairs.txt", "w");
+      l5_pair_fd = $fopen("trace_l5_pairs.txt", "w");
+    end
+    if (!trace) return;
+    if (trace_track) begin
+      acq_fd = $fopen("trace_acq.txt", "w");
+      return;
+    end
     fe_fd      = $fopen("trace_fe.txt", "w");
     imit_fd    = $fopen("trace_imit_l1.txt", "w");
     imit_l5_fd = $fopen("trace_imit_l5.txt", "w");
@@ -197,6 +214,17 @@ module gnl_tb_top #(
   endfunction
 
   function automatic void close_traces();
+    if (trace_track) begin
+      trace_track = 0;
+      $fclose(trk_fd);
+      $fclose(l1_pair_fd);
+      $fclose(l5_pair_fd);
+      if (trace) begin
+        trace = 0;
+        $fclose(acq_fd);
+      end
+      return;
+    end
     trace = 0;
     $fclose(fe_fd);
     $fclose(imit_fd);
@@ -284,6 +312,81 @@ module gnl_tb_top #(
     if (u_dut.job_valid && u_dut.job_ready) $fwrite(acq_fd, "job %h\n", u_dut.job);
   endfunction
 
+  // Tracking nets: the pairs, every commit gnl_trk takes, every dump gnl_loop
+  // takes, every rate update it hands back with its generation, and the
+  // hand-offs and starts between gnl_det, gnl_loop and gnl_time
+  always @(posedge core_clk) begin
+    dump_t                   dump;
+    nco_upd_t                upd;
+    trk_cmt_t                cmt;
+    start_req_t              start;
+    handoff_t                handoff;
+    logic signed [TAP_W-1:0] tap;
+    logic [TAP_OFF_W-1:0]    offset;
+    dump    = u_dut.dump;
+    upd     = u_dut.upd;
+    cmt     = u_dut.cmt;
+    start   = u_dut.start;
+    handoff = u_dut.ho;
+    if (trace_track && core_rst_n) begin
+      if (u_dut.cmt_valid && u_dut.cmt_ready) begin
+        $fwrite(trk_fd, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d", cmt.kind, cmt.ch, cmt.gen, cmt.start_sc,
+                cmt.nco.carr_rate, cmt.nco.code_rate, cmt.nco.carr_phase, cmt.nco.code_frac, cmt.cfg.code_len);
+        for (int k = 0; k < NUM_TAPS; k++) begin
+          offset = cmt.cfg.tap_off[k];
+          $fwrite(trk_fd, " %0d", offset);
+        end
+        $fwrite(trk_fd, " %0d %0d\n", u_dut.sc, core_cycles);
+      end
+      if (u_dut.ho_valid && u_dut.ho_ready) begin
+        $fwrite(trk_fd, "H %0d %0d %0d %0d %0d %0d %0d %0d\n", handoff.job, handoff.ch, handoff.code_bin,
+                handoff.dopp_bin, handoff.centre_rate, handoff.snap_sc, u_dut.sc, core_cycles);
+      end
+      if (u_dut.start_valid && u_dut.start_ready) begin
+        $fwrite(trk_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", start.job, start.ch, start.gen,
+                start.nco.carr_rate, start.nco.code_rate, start.nco.carr_phase, start.nco.code_frac, start.start_sc,
+                start.refused, u_dut.sc, core_cycles);
+      end
+      if (u_dut.l1_pair_valid) $fwrite(l1_pair_fd, "%0d %h\n", u_dut.l1_pair_sc, u_dut.l1_pair);
+      if (u_dut.l5_pair_valid) $fwrite(l5_pair_fd, "%0d %h\n", u_dut.l5_pair_sc, u_dut.l5_pair);
+      if (u_dut.dump_valid && u_dut.dump_ready) begin
+        $fwrite(trk_fd, "D %0d %0d %0d %0d %0d %0d %0d", dump.ch, dump.gen, dump.band, dump.partial, dump.sc,
+                dump.ms_count, dump.carr_phase);
+        for (int k = 0; k < NUM_TAPS; k++) begin
+          tap = dump.tap_i[k];
+          $fwrite(trk_fd, " %0d", tap);
+        end
+        for (int k = 0; k < NUM_TAPS; k++) begin
+          tap = dump.tap_q[k];
+          $fwrite(trk_fd, " %0d", tap);
+        end
+        $fwrite(trk_fd, " %0d\n", core_cycles);
+      end
+      if (u_dut.upd_valid && u_dut.upd_ready) begin
+        $fwrite(trk_fd, "U %0d %0d %0d %0d %0d\n", upd.ch, upd.gen, upd.carr_rate, upd.code_rate, core_cycles);
+      end
+    end
+  end
+
+  // SC of the first sample file entry, found as the first non-zero pop once
+  // the file runs. Generators make that entry non-zero.
+  longint file_sc = -1;
+
+  always @(posedge core_clk) begin
+    iq_t fe_l1;
+    iq_t fe_l5;
+    int  fd;
+    fe_l1 = u_dut.fe_l1;
+    fe_l5 = u_dut.fe_l5;
+    if (file_sc < 0 && core_rst_n && u_adc.index > 0 && u_dut.fe_valid === 1'b1
+        && (fe_l1 != '0 || fe_l5 != '0)) begin
+      file_sc = longint'(u_dut.sc);
+      fd = $fopen("file_sc.txt", "w");
+      $fwrite(fd, "%0d\n", file_sc);
+      $fclose(fd);
+    end
+  end
+
   // SC counts every popped sample and restarts only with a core reset
   longint last_sc = -1;
 
@@ -351,7 +454,7 @@ module gnl_tb_top #(
     host   = new(axil);
     host.map = regmap;
     host.idle();
-    if ($test$plusargs("TRACE")) open_traces();
+    if ($test$plusargs("TRACE")) open_traces(1);
     run_test(test_name);
     if (trace) close_traces();
     if (monitor != null) monitor.close_log();
