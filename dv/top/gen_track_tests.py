@@ -1,0 +1,322 @@
+#!/usr/bin/env python3
+"""Sample files, host scripts and start tables for the top-level tracking tests."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import gnl_acq_model as acq  # noqa: E402
+import gnl_regs  # noqa: E402
+import gnl_signal as sig  # noqa: E402
+import gnl_track as track  # noqa: E402
+
+OKAY = 0
+AGC_MANUAL = 0x80
+SIGMA = 2.0
+START_CMD = 0x4
+MS = 40920
+
+# STATUS bits that tracking must leave clear: overruns, late updates, dropped dumps
+ST_TRACKING = 0x3C
+
+# File samples of the first entry's SC the start tables cover
+TABLE_SPAN = range(0, 3000)
+
+# Code memory layout of the memory-coded test
+CMEM_L1_BASE = (0, 512)
+CMEM_L5_BASE = 1024
+CMEM_ROUNDS = 4
+
+
+def l1_channel(ch, prn, cn0, doppler, code_phase, rng, chips=None, mem_base=0):
+    channel = dict(ch=ch, band=0, cn0=cn0, doppler=doppler, code_phase=code_phase,
+                   carrier_phase=float(rng.uniform(0, 2 * np.pi)), bits=[int(b) for b in rng.choice([-1, 1], 8)],
+                   taps=track.TAPS, loop=track.loop_cfg(0), gen=1, prn=prn)
+    if chips is None:
+        channel["code"] = acq.ca_code_cfg(prn)
+    else:
+        channel["code"] = track.memory_code_cfg(len(chips), mem_base)
+        channel["chips"] = [int(c) for c in chips]
+    return channel
+
+
+def l5_channel(ch, cn0, doppler, code_phase, rng, chips=None, mem_base=0):
+    channel = dict(ch=ch, band=1, cn0=cn0, doppler=doppler, code_phase=code_phase,
+                   carrier_phase=float(rng.uniform(0, 2 * np.pi)), bits=None, taps=track.TAPS,
+                   loop=track.loop_cfg(1), gen=1)
+    if chips is None:
+        channel["code"] = track.l5_code_cfg(0x0A5F)
+    else:
+        channel["code"] = track.memory_code_cfg(len(chips), mem_base)
+        channel["chips"] = [int(c) for c in chips]
+    return channel
+
+
+class Script:
+    def __init__(self, params):
+        self.r = gnl_regs.by_label(gnl_regs.register_map(params))
+        self.ops = []
+
+    def line(self, name, value, resp=OKAY):
+        return f"W {self.r[name].addr:04x} {value & 0xFFFFFFFF:08x} {resp}  # {name}"
+
+    def write(self, name, value, resp=OKAY):
+        self.ops.append(self.line(name, value, resp))
+
+    def read(self, name, value, mask=0xFFFFFFFF):
+        self.ops.append(f"R {self.r[name].addr:04x} {value & 0xFFFFFFFF:08x} {mask:08x} {OKAY}  # {name}")
+
+    def op(self, text):
+        self.ops.append(text)
+
+
+def shadow(script, channel):
+    """Every shadow word but the phases and the start, which the table writes."""
+    ch = channel["ch"]
+    taps = track.tap_words(channel["taps"])
+    code = channel["code"]
+    loop = channel["loop"]
+    carr, rate = track.rate_words(channel)
+    script.write(f"CH_TAP01_{ch}", taps[0] | (taps[1] << 16))
+    script.write(f"CH_TAP23_{ch}", taps[2] | (taps[3] << 16))
+    script.write(f"CH_TAP45_{ch}", taps[4] | (taps[5] << 16))
+    script.write(f"CH_TAP6_{ch}", taps[6] | (channel.get("rec_corr", 0) << 16))
+    script.write(f"CH_CODE_POLY_{ch}", code["poly_a"] | (code["poly_b"] << 16))
+    script.write(f"CH_CODE_INIT_{ch}", code["init_a"] | (code["init_b"] << 16))
+    script.write(f"CH_CODE_LEN_{ch}", code["len_a"] | (code["code_len"] << 16))
+    script.write(f"CH_CODE_CTRL_{ch}", code["stages_a"] | (code["stages_b"] << 4) | (code["out_inv"] << 8)
+                 | (code["use_mem"] << 9) | (code["mem_base"] << 16))
+    script.write(f"CH_LOOP_PLL_{ch}", loop["pll_k1"] | (loop["pll_k2"] << 16))
+    script.write(f"CH_LOOP_FD_{ch}", loop["fll_k1"] | (loop["dll_k1"] << 16))
+    script.write(f"CH_LOOP_CTRL_{ch}", loop["lock_thresh"] | (loop["alpha_log2"] << 16) | (loop["fll_en"] << 20))
+    script.write(f"CH_CARR_RATE_{ch}", carr)
+    script.write(f"CH_CODE_RATE_{ch}", rate)
+
+
+def start_table(script, channels, name):
+    """For every SC the first file entry may pop at, the writes that start the channels there."""
+    lines = []
+    for file_sc in TABLE_SPAN:
+        for channel in channels:
+            ch = channel["ch"]
+            start = track.start_values(channel, file_sc)
+            for reg, value in ((f"CH_CARR_PHASE_{ch}", start["carr_phase"]), (f"CH_CODE_FRAC_{ch}", start["code_frac"]),
+                               (f"CH_START_HI_{ch}", start["start_sc"] >> 32),
+                               (f"CH_START_LO_{ch}", start["start_sc"] & 0xFFFFFFFF), (f"CH_CMD_{ch}", START_CMD)):
+                lines.append(f"{file_sc} {script.line(reg, value)}")
+    pathlib.Path(name).write_text("\n".join(lines) + "\n")
+
+
+def cmem_block(script, base, words):
+    script.write("CMEM_ADDR", base)
+    for word in words:
+        script.write("CMEM_DATA", word)
+
+
+def host_channel(ch, band, rng, chips=None, mem_base=0):
+    """A channel started by the host at a start SC it reads from the block, on nominal rates."""
+    if band == 0:
+        channel = l1_channel(ch, 1 + ch % 32, 0.0, 0.0, 0.0, rng, chips, mem_base)
+    else:
+        channel = l5_channel(ch, 0.0, 0.0, 0.0, rng, chips, mem_base)
+        if chips is None:
+            channel["code"]["init_b"] = 1 + (ch * 0x2F1) % 0x1FFF
+    channel.update(start="traced", carrier_phase=0.0, bits=None)
+    return channel
+
+
+def full_load(args, params):
+    """Every channel of the build at once, at the product sample rate, with a
+    correlation record for every dump and one channel's stored code rewritten
+    back to back under full load before it starts."""
+    rng = np.random.default_rng(args.seed)
+    script = Script(params)
+    l1, en_l5 = params["NUM_L1_CH"], params["EN_L5"]
+    l5 = params["NUM_L5_CH"] if en_l5 else 0
+
+    # Signal channels at their true phase, the rest on noise
+    table = [l1_channel(0, 3, args.cn0, 1250.0, 100.3, rng), l1_channel(1, 17, args.cn0, -2130.0, 611.7, rng)]
+    if en_l5:
+        table.append(l5_channel(l1, args.cn0, 1250.0 * 115 / 154, 4021.4, rng))
+    stored = {}
+    hosted = []
+    base = 0
+    for ch in range(2, l1 - 1):
+        chips = None
+        if ch >= l1 - 9:
+            chips = rng.integers(0, 2, 1023)
+            stored[ch] = base
+            base += 32
+        hosted.append(host_channel(ch, 0, rng, chips, stored.get(ch, 0)))
+    for ch in range(l1 + 1, l1 + l5):
+        hosted.append(host_channel(ch, 1, rng))
+    late = host_channel(l1 - 1, 0, rng, rng.integers(0, 2, 1023), base)
+    every = table + hosted + [late]
+    for channel in every:
+        channel["taps"] = list(track.TAPS)
+        channel["rec_corr"] = 1
+
+    # Signal
+    count = int(6 * MS)
+    x1 = track.band_signal(table, 0, count, rng, SIGMA)
+    x5 = track.band_signal(table, 1, count, rng, SIGMA)
+    l1_i, l1_q = sig.adc_codes(x1, 1.0)
+    l5_i, l5_q = sig.adc_codes(x5, 1.0)
+    l1_i[0], l1_q[0], l5_i[0], l5_q[0] = 3, -2, -3, 2
+    sig.write_sample_file("samples.txt", l1_i, l1_q, l5_i, l5_q)
+
+    # Path, ring and channels
+    for band in ("L1", "L5"):
+        script.write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | track.DC_SHIFT)
+    for name, stream in (("l1_trk", "DEC_L1_TRK"), ("l1_acq", "DEC_L1_ACQ"), ("l5_trk", "DEC_L5_TRK")):
+        script.write(stream, (track.RQ_MANUAL[name] << 24) | (1 << 20))
+    ring_base, ring_log2 = 0x100000, 10
+    script.write("RING_ADDR_CORR", ring_base)
+    script.write("RING_SIZE_CORR", ring_log2)
+    script.write("RING_CTRL_CORR", 1)
+    script.op(f"RING CORR {ring_base:08x} {64 << ring_log2:x}")
+    for channel in every:
+        shadow(script, channel)
+        ch = channel["ch"]
+        if channel["code"]["use_mem"] and channel is not late:
+            cmem_block(script, channel["code"]["mem_base"], track.memory_words(channel["chips"]))
+    cmem_block(script, late["code"]["mem_base"], [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+
+    # Starts: the signal channels from the table, the others a little ahead of SC
+    script.op("WAIT 200")
+    script.op("TRACE 3")
+    script.op("WAIT 100")
+    script.op("SAMPLES samples.txt")
+    start_table(script, table, "starts.txt")
+    script.op("TAB starts.txt 200000")
+    for channel in hosted:
+        ch = channel["ch"]
+        script.op(f"WSC {script.r[f'CH_START_LO_{ch}'].addr:04x} {script.r[f'CH_START_HI_{ch}'].addr:04x} 8000")
+        script.write(f"CH_CMD_{ch}", START_CMD)
+
+    # Once all run, rewrite the late channel's stored code back to back, then start it
+    script.op(f"WAITF {track.START_AFTER + MS + 2000} {args.div * 4 * MS}")
+    for channel in table + hosted:
+        script.read(f"CH_STATE_{channel['ch']}", 0x2 | (channel["gen"] << 4), 0xF3)
+    words = track.memory_words(late["chips"])
+    for round_index in range(CMEM_ROUNDS):
+        last = round_index == CMEM_ROUNDS - 1
+        cmem_block(script, late["code"]["mem_base"], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+    ch = late["ch"]
+    script.op(f"WSC {script.r[f'CH_START_LO_{ch}'].addr:04x} {script.r[f'CH_START_HI_{ch}'].addr:04x} 8000")
+    script.write(f"CH_CMD_{ch}", START_CMD)
+
+    script.op(f"WAITF {count - 2000} {args.div * count * 2}")
+    script.op("TRACE 0")
+    for channel in every:
+        script.read(f"CH_STATE_{channel['ch']}", 0x2 | (channel["gen"] << 4), 0xF3)
+    script.read("STATUS", 0, ST_TRACKING)
+    script.read("RING_DROPS_CORR", 0)
+
+    config = dict(kind=args.kind, params=params, channels=every, div=args.div, min_dumps=2, corr_ring="CORR")
+    pathlib.Path("track_config.json").write_text(json.dumps(config, indent=1, default=int) + "\n")
+    pathlib.Path("host.txt").write_text("\n".join(script.ops) + "\n")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=("one", "all", "cmem", "full"))
+    parser.add_argument("--seed", type=int, default=51)
+    parser.add_argument("--ms", type=float, default=24.0, help="milliseconds of tracking after the last start")
+    parser.add_argument("--div", type=int, default=3)
+    parser.add_argument("--cn0", type=float, default=45.0)
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--l1", type=int, default=2)
+    parser.add_argument("--l5", type=int, default=1)
+    parser.add_argument("--EN_L5", type=int, default=1)
+    parser.add_argument("--EN_MPMON", type=int, default=1)
+    args = parser.parse_args()
+    params = dict(NUM_LANES=args.lanes, NUM_L1_CH=args.l1, NUM_L5_CH=args.l5, EN_L5=args.EN_L5,
+                  EN_MPMON=args.EN_MPMON, CODE_CHIPS=1023, JOB_DEPTH=8)
+    if args.kind == "full":
+        return full_load(args, params)
+    rng = np.random.default_rng(args.seed)
+    script = Script(params)
+    l5 = params["NUM_L1_CH"]
+
+    # Channels and their starts, in table order
+    late = []
+    if args.kind == "one":
+        channels = [l1_channel(0, 3, args.cn0, 1250.0, 100.3, rng)]
+    elif args.kind == "all":
+        channels = [l1_channel(0, 3, args.cn0, 1250.0, 100.3, rng),
+                    l1_channel(1, 17, args.cn0, -2130.0, 611.7, rng),
+                    l5_channel(l5, args.cn0, 1250.0 * 115 / 154, 4021.4, rng)]
+    else:
+        chips = [rng.integers(0, 2, 1023), rng.integers(0, 2, 1023), rng.integers(0, 2, 10230)]
+        channels = [l1_channel(0, 0, args.cn0, 1250.0, 100.3, rng, chips[0], CMEM_L1_BASE[0]),
+                    l5_channel(l5, args.cn0, 1250.0 * 115 / 154, 4021.4, rng, chips[2], CMEM_L5_BASE)]
+        late = [l1_channel(1, 0, args.cn0, -2130.0, 611.7, rng, chips[1], CMEM_L1_BASE[1])]
+        late[0]["start_delay"] = 3 * MS
+
+    # Signal, long enough for the last start plus the tracking span
+    every = channels + late
+    lead = max(track.START_AFTER + c.get("start_delay", 0) for c in every) + MS
+    count = int(lead + (args.ms + 1.5) * MS)
+    x1 = track.band_signal(every, 0, count, rng, SIGMA)
+    x5 = track.band_signal(every, 1, count, rng, SIGMA)
+    l1_i, l1_q = sig.adc_codes(x1, 1.0)
+    l5_i, l5_q = sig.adc_codes(x5, 1.0)
+    l1_i[0], l1_q[0], l5_i[0], l5_q[0] = 3, -2, -3, 2
+    sig.write_sample_file("samples.txt", l1_i, l1_q, l5_i, l5_q)
+
+    # Path frozen as in the sample path tests
+    for band in ("L1", "L5"):
+        script.write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | track.DC_SHIFT)
+    for name, stream in (("l1_trk", "DEC_L1_TRK"), ("l1_acq", "DEC_L1_ACQ"), ("l5_trk", "DEC_L5_TRK")):
+        script.write(stream, (track.RQ_MANUAL[name] << 24) | (1 << 20))
+    for channel in every:
+        shadow(script, channel)
+
+    # Stored codes, and a stale pattern where the late channel's code will go
+    if args.kind == "cmem":
+        cmem_block(script, CMEM_L1_BASE[0], track.memory_words(channels[0]["chips"]))
+        cmem_block(script, CMEM_L5_BASE, track.memory_words(channels[1]["chips"]))
+        cmem_block(script, CMEM_L1_BASE[1], [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+
+    script.op("WAIT 200")
+    script.op("TRACE 3")
+    script.op("WAIT 100")
+    script.op("SAMPLES samples.txt")
+    start_table(script, channels, "starts.txt")
+    script.op("TAB starts.txt 200000")
+    for channel in channels:
+        script.read(f"CH_STATE_{channel['ch']}", channel["gen"] << 4, 0xF0)
+
+    if args.kind == "cmem":
+        # While the first two track, rewrite the late channel's code back to
+        # back, stale rounds first, so any lost or reordered write shows
+        for channel in channels:
+            state = script.r[f"CH_STATE_{channel['ch']}"].addr
+            script.op(f"WAITREG {state:04x} 00000002 00000003 {args.div * 3 * MS}")
+        words = track.memory_words(late[0]["chips"])
+        for round_index in range(CMEM_ROUNDS):
+            last = round_index == CMEM_ROUNDS - 1
+            cmem_block(script, CMEM_L1_BASE[1], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+        start_table(script, late, "starts_late.txt")
+        script.op("TAB starts_late.txt 1000")
+
+    script.op(f"WAITF {count - 2000} {args.div * count * 2}")
+    script.op("TRACE 0")
+    for channel in every:
+        script.read(f"CH_STATE_{channel['ch']}", 0x2 | (channel["gen"] << 4), 0xF3)
+    script.read("STATUS", 0, ST_TRACKING)
+
+    config = dict(kind=args.kind, params=params, channels=every, div=args.div, min_dumps=20)
+    pathlib.Path("track_config.json").write_text(json.dumps(config, indent=1) + "\n")
+    pathlib.Path("host.txt").write_text("\n".join(script.ops) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
