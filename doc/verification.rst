@@ -45,7 +45,12 @@ Traces              The nets between units that the checkers read: front-end sam
                     gnl_imit outputs of both bands counted from reset (which is their SC), pairs,
                     snapshot writes, capture events, code buffer writes, passes, corner-turn beats,
                     job issues and ``acq_result_t`` hand-overs. ``TRACE 2`` writes only the
-                    acquisition nets, which keeps the 20 ms captures fast.
+                    acquisition nets, which keeps the 20 ms captures fast. ``TRACE 3`` writes the
+                    tracking nets: pairs, every ``trk_cmt_t`` gnl_trk takes, every dump gnl_loop
+                    takes, every ``nco_upd_t`` it hands back, hand-offs and start requests.
+                    ``TRACE 4`` writes the acquisition and tracking nets together.
+File start          The SC of the first sample file entry, found as the first non-zero pop after
+                    the file opens and written to ``file_sc.txt``.
 ==================  ===============================================================================
 
 Interface assertions check that AXI4-Lite responses and master requests hold
@@ -60,6 +65,15 @@ memory backpressure and errors, ring layout, record counts, waits for a number
 of records, and SC plus an offset written to a pair of registers). So every
 expected value in a script comes from the model, and the testbench itself
 holds no knowledge of the register map.
+
+A few operations serve tests whose stimulus depends on timing. ``TAB`` waits
+for the first sample file entry to pop and then runs the lines of a table
+whose key equals that entry's SC. The tracking generators write, for every SC
+the file may start at, the phases and start SC that put a channel exactly on
+the signal, so a channel starts at the true code phase although the file's
+arrival is only known during the run. ``WAITF`` waits until SC reaches a
+given file entry, ``WAITREG`` polls a register until it matches, and
+``SCLK`` stops or restarts the sample clock.
 
 Model
 -----
@@ -97,8 +111,22 @@ table, R from alpha in Q4.12, crossings, the candidate per lane, the four-slot
 peak list with its neighbour rule, verification strongest first on the
 milliseconds after the search with the drift correction, and the result
 fields. It predicts every pass that gnl_det issues and every field of the
-search's result except ``cycles``. Verification that needs captures of its own
-(NC plus A x V above 20 ms), re-dwells and hand-off are not modelled yet.
+search's result except ``cycles``, with the peaks listed strongest first as
+the record holds them. Verification that needs captures of its own (NC plus
+A x V above 20 ms) and re-dwells are not modelled yet.
+
+``dv/model/gnl_track.py`` chains the models for tracking. It runs the sample
+path model to the L1 and L5 pairs, feeds them to the unit model of gnl_trk
+(``dv/unit/trk/trk_model.py``) one channel at a time, passes every dump to the
+unit model of gnl_loop (``dv/unit/loop/loop_model.py``) and hands each update
+back to the tracking model before the next epoch, which is when the design
+applies it while the loop engine answers within the millisecond. It also makes
+the tracking test signals (C/A or L5 codes, stored codes, data edges on code
+epochs, each input sample taking the chip at the middle of its interval) and
+the start that puts a channel on its signal. Where a start comes from a
+hand-off, the checker takes the start request from the trace, checks it
+against the loop model's hand-off for an SC between the hand-off and the
+request, and models the channel from the commit.
 
 The acquisition checker takes the snapshot from the traced RAM writes rather
 than from the sample path model, because top_snapshot already compares those
@@ -212,6 +240,40 @@ top_fifo_overflow        The core clock is stopped for 64 sample clocks, which i
                          core side because the sample path has no backpressure. SAMPLES_LOST must be set
                          and clear on a write of one.
 top_model_stats          The statistics checks above.
+top_track_one            One L1 channel (C/A PRN 3, 45 dB-Hz, 1,250 Hz, data bits) programmed through its
+                         shadow registers and started at the true code phase. Every pair, every dump
+                         gnl_loop takes and every rate update with its generation must equal the chained
+                         models bit for bit for at least 20 full dumps, with no overrun, late update or
+                         dropped dump.
+top_track_all            The same with both L1 channels (PRN 3 and 17) and the L5 channel on their own
+                         signals at once.
+top_track_cmem           Memory-coded L1 and L5 channels track while the host rewrites a third code region
+                         with back-to-back ``CMEM_DATA`` writes (three stale rounds, then the code). The
+                         third channel then starts on that region, so a lost or reordered write shows in its
+                         dumps.
+top_host_vms             V of 21, 24 and 31 refused with VMS alone, with NC and VERIFY faults together, V of
+                         0 refused with VERIFY only, and V of 20 accepted.
+top_acq_order            A search whose signal enters the peak list last, so the slot order differs from the
+                         value order (the checker fails if it does not). The record must list the peaks
+                         strongest first, as the model does.
+top_acq_timeout          A search with hand-off to channel 0 and a 2 ms confirmation window. Once the
+                         hand-off start is pending the sample clock stops. The job must end with
+                         ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
+                         (491,040 cycles each) plus 2 cycles after it parked, carrying the model's search
+                         result, and free its entry and the channel.
+top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
+                         NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
+                         channel tracking. Passes, beats and result against the acquisition model, the
+                         start request against the loop model's hand-off, and dumps and updates against the
+                         chained models.
+top_full_search_l1only   The same on the L1-only build.
+top_full_load            At 128 lanes, every channel of the build enabled at once at the product sample
+                         rate. Three run on signals at their true phase and eight on stored codes, and one
+                         more starts last, after its stored code was rewritten back to back under full
+                         load. Every channel's dumps and updates, and every correlation record in the
+                         ring, against the chained models. The scheduler's once-per-pair assertion runs
+                         throughout.
+top_full_load_l1only     The same with 48 L1 channels on the L1-only build.
 =======================  =====================================================================================
 
 The acquisition tests place the signal through the code phase at file sample
@@ -254,7 +316,8 @@ What runs where
 Where                      What
 =========================  ==================================================================
 Python, in CI              test_stats.py through top_model_stats
-Top level, in CI           the tests above, at 8 lanes and 3 channels
+Top level, in CI           the tests above, at 8 lanes and 3 channels, and the top_full tests at
+                           the shipped sizes of both builds
 Unit harnesses             detection trials, crossing rate on RTL cells, interference trials and
                            tracking runs (see the measured results page)
 =========================  ==================================================================
@@ -282,8 +345,7 @@ top_host_commits   Channel 1 is started with a start SC 2^40 ahead, so the commi
                    fires at the CANCEL and the simulation stops.
 =================  ==========================================================================
 
-The tracking model and a top-level tracking test are not written yet. Level
-loops that run (rather than frozen steps) are checked only in the decimator's
+Level loops that run (rather than frozen steps) are checked only in the decimator's
 unit tests, because the moment a released loop starts is not visible at the
 top level.
 

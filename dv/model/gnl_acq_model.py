@@ -361,5 +361,8 @@ class SearchModel:
             if passed >= b_needed:
                 result["status"] = "VERIFIED"
                 break
-        result["peaks"] = [p if p is not None else dict(bin=0, dopp=0, value=0) for p in peaks]
+        # The record lists the peaks strongest first, ties in slot order, empty slots last
+        result["slots"] = [p if p is not None else dict(bin=0, dopp=0, value=0) for p in peaks]
+        order = sorted(range(4), key=lambda k: (peaks[k] is None, -(peaks[k] or {"value": 0})["value"], k))
+        result["peaks"] = [result["slots"][k] for k in order]
         return result

@@ -12,6 +12,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import gnl_acq_model as acq  # noqa: E402
 import gnl_regs  # noqa: E402
 import gnl_signal as sig  # noqa: E402
+import gnl_track as track  # noqa: E402
 
 OKAY = 0
 SLVERR = 2
@@ -42,7 +43,30 @@ CASES = {
     "bitflip": dict(cn0=56.0, doppler=900.0, code=150.1, bits=53100, centre=0.0),
     "queue": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "restart": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "order": dict(cn0=48.0, doppler=-1700.0, code=1010.4, bits=None, centre=0.0),
+    "timeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "handoff": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
 }
+
+# Hand-off channel of the full-range search and how long it is traced tracking
+HANDOFF_CH = 5
+TRACK_MS = 5
+
+# Wait bound of a job entry, doc/interface.rst (Wait bound)
+CORE_MS_CYCLES = 491040
+CONFIRM_MS = 2
+RECORD_SLACK = 400
+
+
+def track_shadow(ch):
+    """Taps and loop configuration of a hand-off channel, which the start takes from its shadow."""
+    taps = track.tap_words(track.TAPS)
+    loop = track.loop_cfg(0)
+    return ((f"CH_TAP01_{ch}", taps[0] | (taps[1] << 16)), (f"CH_TAP23_{ch}", taps[2] | (taps[3] << 16)),
+            (f"CH_TAP45_{ch}", taps[4] | (taps[5] << 16)), (f"CH_TAP6_{ch}", taps[6]),
+            (f"CH_LOOP_PLL_{ch}", loop["pll_k1"] | (loop["pll_k2"] << 16)),
+            (f"CH_LOOP_FD_{ch}", loop["fll_k1"] | (loop["dll_k1"] << 16)),
+            (f"CH_LOOP_CTRL_{ch}", loop["lock_thresh"] | (loop["alpha_log2"] << 16) | (loop["fll_en"] << 20)))
 
 
 def rate_word(hz):
@@ -56,9 +80,15 @@ def main():
     parser.add_argument("--prn", type=int, default=3)
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--div", type=int, default=3)
+    parser.add_argument("--nc", type=int, default=1)
+    parser.add_argument("--l1", type=int, default=2)
+    parser.add_argument("--l5", type=int, default=1)
+    parser.add_argument("--EN_L5", type=int, default=1)
+    parser.add_argument("--EN_MPMON", type=int, default=1)
     args = parser.parse_args()
     case = CASES[args.kind]
-    params = dict(NUM_LANES=args.lanes, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=1, EN_MPMON=1, CODE_CHIPS=1023, JOB_DEPTH=8)
+    params = dict(NUM_LANES=args.lanes, NUM_L1_CH=args.l1, NUM_L5_CH=args.l5, EN_L5=args.EN_L5,
+                  EN_MPMON=args.EN_MPMON, CODE_CHIPS=1023, JOB_DEPTH=8)
     r = gnl_regs.by_label(gnl_regs.register_map(params))
     ops = []
 
@@ -70,7 +100,7 @@ def main():
 
     # Signal: one PRN in 2 ADC steps of noise, with optional data bit flips
     rng = np.random.default_rng(args.seed)
-    count = CAPTURE_SAMPLES
+    count = CAPTURE_SAMPLES + (2 + TRACK_MS) * 40920 * (args.kind == "handoff")
     bits = None
     if case["bits"]:
         # One data edge, about 0.3 ms into the first captured millisecond
@@ -102,7 +132,7 @@ def main():
     write("JOB_CODE_CTRL", code["stages_a"] | (code["stages_b"] << 4))
     write("JOB_CENTRE_RATE", rate_word(case["centre"]))
     write("JOB_BINS", 0 | (2046 << 16))
-    nc, a_tests, b_needed, v_ms, peaks = 1, 3, 2, 1, 2
+    nc, a_tests, b_needed, v_ms, peaks = args.nc, 3, 2, 1, 2
     write("JOB_DWELL", nc | (a_tests << 8) | (b_needed << 12) | (v_ms << 16) | (peaks << 24))
     write("JOB_ALPHA", ALPHA)
 
@@ -151,6 +181,46 @@ def main():
         read("STATUS", ST_SAMPLE_RESTART, ST_SAMPLE_RESTART)
         ops.append(f"WAITRECS ACQ 2 {capture_cycles + 200000}")
         expect_records = 2
+    elif args.kind == "handoff":
+        # Full range at the build's lanes, hand-off, and a few milliseconds of
+        # the channel tracking, with the acquisition and tracking nets traced
+        ch = HANDOFF_CH
+        for name, value in track_shadow(ch):
+            write(name, value)
+        ops[ops.index("TRACE 2")] = "TRACE 4"
+        submit("capture")
+        write("JOB_CTRL", search_ctrl | (1 << 4) | (ch << 16))
+        write("JOB_SUBMIT", 0)
+        jobs.append("search")
+        ops.append("SAMPLES samples.txt")
+        state = r[f"CH_STATE_{ch}"].addr
+        ops.append(f"WAITREG {state:04x} 00000006 00000007 {capture_cycles + 400000}")
+        ops.append(f"WAIT {args.div * TRACK_MS * 40920}")
+        ops.append("TRACE 0")
+        read("JOBQ_STATUS", 1, 0xF)
+        expect_records = 1
+    elif args.kind == "timeout":
+        # A two-pass search around the signal hands off to channel 0. Once the
+        # hand-off start is pending the samples stop, so the confirmation window
+        # never ends and only the core-clock bound can end the job.
+        signal_bin = int(round(2 * (case["code"] - 2.5))) % 2046
+        write("JOB_BINS", ((signal_bin - args.lanes) % 2046) | (2 * args.lanes << 16))
+        write("JOB_TIMING", 100 | (CONFIRM_MS << 16))
+        submit("capture")
+        write("JOB_CTRL", search_ctrl | (1 << 4) | (0 << 16))
+        write("JOB_SUBMIT", 0)
+        jobs.append("search")
+        ops.append("SAMPLES samples.txt")
+        state = r["CH_STATE_0"].addr
+        ops.append(f"WAITREG {state:04x} 00000005 00000005 {capture_cycles + 200000}")
+        ops.append("SCLK 0")
+        ops.append(f"WAIT {(CONFIRM_MS + 1) * CORE_MS_CYCLES - 20000}")
+        ops.append("RECS ACQ 1")
+        ops.append(f"WAITRECS ACQ 2 {CORE_MS_CYCLES + 20000 + 2 + RECORD_SLACK}")
+        read("JOBQ_STATUS", 0, 0xF)
+        read("CH_STATE_0", 0, 0x7)
+        ops.append("SCLK 1")
+        expect_records = 2
     else:
         submit("capture")
         submit("search")
@@ -164,9 +234,21 @@ def main():
     read("RING_WP_ACQ", expect_records, 0xFFFF)
 
     bin_count = args.lanes if args.kind in ("queue", "restart") else 2046
-    search = dict(start_bin=0, bin_count=bin_count, nc_ms=nc, a_tests=a_tests, b_needed=b_needed, v_ms=v_ms,
-                  verify_peaks=peaks, alpha=ALPHA, search_thresh_en=0, centre_rate=rate_word(case["centre"]),
-                  tag=0x100 + args.prn, attempts=1)
+    start_bin = 0
+    if args.kind == "timeout":
+        bin_count = 2 * args.lanes
+        start_bin = (int(round(2 * (case["code"] - 2.5))) - args.lanes) % 2046
+    search = dict(start_bin=start_bin, bin_count=bin_count, nc_ms=nc, a_tests=a_tests, b_needed=b_needed,
+                  v_ms=v_ms, verify_peaks=peaks, alpha=ALPHA, search_thresh_en=0,
+                  centre_rate=rate_word(case["centre"]), tag=0x100 + args.prn, attempts=1,
+                  handoff_en=int(args.kind == "timeout"), handoff_ch=0)
+    if args.kind == "handoff":
+        search.update(handoff_en=1, handoff_ch=HANDOFF_CH)
+        channel = dict(ch=HANDOFF_CH, band=0, cn0=case["cn0"], doppler=case["doppler"], code_phase=case["code"],
+                       carrier_phase=0.0, bits=None, taps=track.TAPS, loop=track.loop_cfg(0), code=code,
+                       start="handoff", gen=1)
+        track_config = dict(kind=args.kind, params=params, channels=[channel], div=args.div, min_dumps=TRACK_MS - 1)
+        pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
     config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
                   signal=case, search=search)
     pathlib.Path("acq_config.json").write_text(json.dumps(config, indent=1) + "\n")

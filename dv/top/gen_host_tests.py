@@ -24,8 +24,8 @@ STATUS_ALL = (1 << 17) - 1
 # REFUSE bits
 RF = {name: 1 << bit for bit, name in enumerate(
     ("PENDING", "MARGIN", "QUEUE_FULL", "NC", "VERIFY", "SPACING", "CODE_LEN", "BIT_SYNC", "HANDOFF", "RESERVED",
-     "SEED_CH", "BAD_CMD", "RING_CFG"))}
-REFUSE_ALL = (1 << 13) - 1
+     "SEED_CH", "BAD_CMD", "RING_CFG", "VMS"))}
+REFUSE_ALL = (1 << 14) - 1
 
 # CH_CMD bits
 COMMIT_CFG, COMMIT_NCO, START, DISABLE, CANCEL = 1, 2, 4, 8, 16
@@ -336,9 +336,43 @@ def rings(s, params, div):
     s.op("MEM 100 100 0")
 
 
+def vms(s, params, div):
+    """Verification tests longer than the snapshot are refused, 20 ms is accepted."""
+    s.clear_status()
+    code = acq.ca_code_cfg(3)
+    s.write("JOB_CODE_POLY", code["poly_a"] | (code["poly_b"] << 16))
+    s.write("JOB_CODE_INIT", code["init_a"] | (code["init_b"] << 16))
+    s.write("JOB_CODE_LEN", CODE_LEN_CA)
+    s.write("JOB_CODE_CTRL", code["stages_a"] | (code["stages_b"] << 4))
+    s.write("JOB_CTRL", 1 << 8)
+
+    def dwell(nc, a, b, v, peaks=2):
+        s.write("JOB_DWELL", nc | (a << 8) | (b << 12) | (v << 16) | (peaks << 24))
+
+    for v in (21, 24, 31):
+        dwell(1, 1, 1, v)
+        s.refused("JOB_SUBMIT", 0, RF["VMS"])
+    dwell(10, 3, 2, 21)
+    s.refused("JOB_SUBMIT", 0, RF["VMS"])
+    dwell(1, 0, 1, 21)
+    s.refused("JOB_SUBMIT", 0, RF["VMS"] | RF["VERIFY"])
+    dwell(65, 1, 1, 25)
+    s.refused("JOB_SUBMIT", 0, RF["VMS"] | RF["NC"])
+    dwell(1, 1, 1, 0)
+    s.refused("JOB_SUBMIT", 0, RF["VERIFY"])
+    s.read("JOBQ_STATUS", 0, 0xF)
+
+    # The longest test the snapshot holds is accepted and queued
+    dwell(1, 1, 1, 20)
+    s.write("JOB_SUBMIT", 0)
+    s.read("REFUSE", 0)
+    s.read("STATUS", 0, ST_REFUSED)
+    s.read("JOBQ_STATUS", 1, 0xF)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=("refusals", "commits", "rings"))
+    parser.add_argument("kind", choices=("refusals", "commits", "rings", "vms"))
     parser.add_argument("--seed", type=int, default=41)
     parser.add_argument("--div", type=int, default=3)
     args = parser.parse_args()
@@ -346,7 +380,7 @@ def main():
     sig.write_noise_file("samples.txt", 8192, args.seed)
     s = Script(params)
     s.op("WAIT 2000")
-    {"refusals": refusals, "commits": commits, "rings": rings}[args.kind](s, params, args.div)
+    {"refusals": refusals, "commits": commits, "rings": rings, "vms": vms}[args.kind](s, params, args.div)
     pathlib.Path("host.txt").write_text("\n".join(s.ops) + "\n")
     return 0
 
