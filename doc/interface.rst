@@ -784,7 +784,8 @@ time_regs        Reset values, build registers, unmapped and read-only accesses,
                  window, and that include/gnl_regs.h matches the package
 time_same_cycle  A read and a write of one register in the same cycle, in both orders,
                  on a local register and on a channel shadow word
-time_refusals    Every REFUSE cause, each on its own, and two causes at once
+time_refusals    Every REFUSE cause, each on its own, and two causes at once (VMS with V
+                 of 21 and 31, V of 20 accepted, and V ignored for a capture job)
 time_commit      Configuration, NCO and start commits with what goes to gnl_trk, gnl_code
                  and gnl_loop, the pending flag, cancel, and a stale L5 loop start
 time_queue_full  QUEUE_FULL with every entry held, and an entry freed by its record
@@ -804,6 +805,15 @@ time_cancel      A START far ahead cancelled, and a hand-off start replaced by t
                  pending and sets no CMT_DONE, and the disable's done clears it
 time_reserved    Every read-write register written with ones and with its reserved bits
                  alone reads back its field bits only
+time_cmem_hold   A ``CMEM_DATA`` write held 300 cycles by a full code-memory buffer, with
+                 no write, no response and a read waiting behind it, then a burst of
+                 twelve writes against a buffer that drains every 37 cycles, each
+                 landing once and in order
+time_wait_bound  Built with CORE_MS_CYCLES = 70,000. With the samples stopped, a
+                 confirmation wait and a penalty wait each end in one ACQ_ABORT_TIMEOUT
+                 record within the bound, the first with one disable and the second
+                 with none. With samples running a window ends first. A window end and
+                 a lock each meet the bound in the same cycle and win
 ===============  ==========================================================================
 
 gnl_time sees a sample reset only through ``i_fe_evt.sample_restart``. These

@@ -126,10 +126,17 @@ A host write waits in a four-entry buffer until its bank has no chip service
 read, and is written in that cycle. Host writes therefore land in order but
 not at a fixed time. The host should not write a region that an enabled
 channel or a running load is reading, because the read may see either value.
-The buffer cannot overflow while no memory-coded channel is active, since each
-bank then writes every cycle. With memory-coded channels running, the host
-must keep its write rate below the free bank cycles, and an assertion fires if
-the buffer overflows.
+
+``o_cmem_ready`` is high while the buffer has room for one more word besides a
+write arriving in the same cycle, and the writer must not pulse ``i_cmem_we``
+in a cycle after ``o_cmem_ready`` was low (an assertion checks this). gnl_time
+holds the AXI write response of ``CMEM_DATA`` until then, so no host write is
+lost. The buffer drains one word in every cycle in which the chip service does
+not read the head word's bank, and loads never take a bank from it. The
+service makes at most one request per cycle, so a full buffer frees a place
+in the first cycle without a request at the latest. At the full tracking load
+(168 requests in every 240 cycles) the longest run of requests is 120 cycles,
+and the code_cmem_hold test measures the hold at that load.
 
 Chip service
 ------------
@@ -192,6 +199,9 @@ Ports
    * - i_cmem_we, i_cmem_addr, i_cmem_wdata
      - in
      - Code memory write.
+   * - o_cmem_ready
+     - out
+     - The write buffer can take a word in the next cycle.
    * - i_ccfg_we, i_ccfg_ch, i_ccfg
      - in
      - Channel code configuration write.
@@ -231,3 +241,12 @@ requests, host writes during traffic and one load during traffic. Every
 response is compared with a Python model that expands each code into its chip
 sequence, and every load is compared chip for chip. Each long code wraps at
 least once, so the L5 early reset of XA and the code wrap are both exercised.
+
+``code_cmem_hold`` parks eight memory-coded channels on even words and
+requests chips every cycle, so bank 0 is read in every cycle. A host writer
+that sends a word whenever ``o_cmem_ready`` allows gets four words into the
+buffer and is then held for the whole 400 cycles. The test then runs the
+full tracking load pattern (an L1 pair of 48 services every 240 cycles and an
+L5 pair of 24 every 48, served one per cycle), checks that every word is
+taken with a hold of at most 124 cycles, and reads all sixteen words back
+through the chip service.

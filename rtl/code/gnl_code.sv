@@ -4,6 +4,9 @@
 // state steps by 0, 1 or 2 chips. The code memory is split into even and odd
 // word banks so that two neighbouring chips need at most one read per bank,
 // and the chip service wins every bank conflict with host writes and loads.
+// Host writes wait in a short buffer that drains in any cycle the chip service
+// leaves the head word's bank free, and o_cmem_ready holds the host back when
+// the buffer is full.
 module gnl_code
   import gnl_pkg::*;
   import gnl_code_pkg::*;
@@ -16,6 +19,7 @@ module gnl_code
     input  logic                   i_cmem_we,
     input  logic      [      11:0] i_cmem_addr,
     input  logic      [      31:0] i_cmem_wdata,
+    output logic                   o_cmem_ready,
     input  logic                   i_ccfg_we,
     input  logic      [  CH_W-1:0] i_ccfg_ch,
     input  code_cfg_t              i_ccfg,
@@ -184,6 +188,9 @@ module gnl_code
   logic [     HOST_PW:0]       host_count_r;
   logic [          11:0]       host_head_addr;
   logic                        host_pop;
+
+  // Room for one more word besides a write arriving now
+  assign o_cmem_ready   = 32'(host_count_r) + 32'(i_cmem_we) < HOST_DEPTH;
 
   assign host_head_addr = host_addr_r[host_rd_ptr_r];
   assign host_pop       = (host_count_r != 0) && !svc_read[host_head_addr[0]];
@@ -375,6 +382,9 @@ module gnl_code
   a_host_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmem_we |-> (32'(host_count_r) < HOST_DEPTH) || host_pop);
+
+  a_host_ready_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmem_we |-> $past(o_cmem_ready));
 
   a_bank_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,14 +2,18 @@
 module gnl_time
   import gnl_pkg::*;
 #(
-    parameter  int unsigned NUM_L1_CH  = 48,
-    parameter  int unsigned NUM_L5_CH  = 24,
-    parameter  bit          EN_L5      = 1'b1,
-    parameter  bit          EN_MPMON   = 1'b1,
-    parameter  int unsigned NUM_LANES  = 128,
-    parameter  int unsigned CODE_CHIPS = 1023,
-    parameter  int unsigned JOB_DEPTH  = 8,
-    localparam int unsigned NUM_CH     = NUM_L1_CH + (EN_L5 ? NUM_L5_CH : 0)
+    parameter  int unsigned NUM_L1_CH      = 48,
+    parameter  int unsigned NUM_L5_CH      = 24,
+    parameter  bit          EN_L5          = 1'b1,
+    parameter  bit          EN_MPMON       = 1'b1,
+    parameter  int unsigned NUM_LANES      = 128,
+    parameter  int unsigned CODE_CHIPS     = 1023,
+    parameter  int unsigned JOB_DEPTH      = 8,
+    // The parameter takes the package default's name so that proofs can override it
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned NUM_CH         = NUM_L1_CH + (EN_L5 ? NUM_L5_CH : 0)
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -69,6 +73,7 @@ module gnl_time
     output logic                            o_cmem_we,
     output logic            [         11:0] o_cmem_addr,
     output logic            [         31:0] o_cmem_wdata,
+    input  logic                            i_cmem_ready,
     output logic                            o_ccfg_we,
     output logic            [     CH_W-1:0] o_ccfg_ch,
     output code_cfg_t                       o_ccfg,
@@ -212,6 +217,7 @@ module gnl_time
       .o_cmem_we     (o_cmem_we),
       .o_cmem_addr   (o_cmem_addr),
       .o_cmem_wdata  (o_cmem_wdata),
+      .i_cmem_ready  (i_cmem_ready),
       .o_submit_valid(submit_valid),
       .o_submit_job  (submit_job),
       .i_jobq_full   (jobq_full),
@@ -289,7 +295,8 @@ module gnl_time
   logic                    arec_ready;
 
   gnl_time_jobq #(
-      .JOB_DEPTH(JOB_DEPTH)
+      .JOB_DEPTH     (JOB_DEPTH),
+      .CORE_MS_CYCLES(CORE_MS_CYCLES)
   ) u_jobq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -2,11 +2,17 @@
 // goes to the record master. A result that carries a hand-off parks here while
 // the channel tries to lock, so gnl_det can run other jobs meanwhile. A failed
 // confirmation disables the channel, waits out the penalty and re-issues the
-// job with a forced capture while attempts remain.
+// job with a forced capture while attempts remain. The confirmation and penalty
+// windows count sample milliseconds, so we also count core milliseconds and end
+// a wait that outlives its window by two of them with a timeout record.
 module gnl_time_jobq
   import gnl_pkg::*;
 #(
-    parameter int unsigned JOB_DEPTH = 8
+    parameter int unsigned JOB_DEPTH      = 8,
+    // The parameter takes the package default's name so that proofs can override it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -45,6 +51,9 @@ module gnl_time_jobq
     input  logic                        i_rec_ready
 );
 
+  localparam int unsigned WAIT_W = 17;
+  localparam int unsigned PRESCALE_W = (CORE_MS_CYCLES > 1) ? $clog2(CORE_MS_CYCLES) : 1;
+
   typedef enum logic [2:0] {
     S_FREE,
     S_QUEUED,
@@ -55,24 +64,26 @@ module gnl_time_jobq
     S_FINAL
   } entry_e;
 
-  entry_e      [JOB_DEPTH-1:0]       state_r;
-  job_t        [JOB_DEPTH-1:0]       job_r;
-  logic        [JOB_DEPTH-1:0][ 3:0] attempt_r;
-  logic        [JOB_DEPTH-1:0][ 0:0] force_r;
-  logic        [JOB_DEPTH-1:0][15:0] timer_r;
-  acq_result_t [JOB_DEPTH-1:0]       res_r;
+  entry_e      [JOB_DEPTH-1:0]             state_r;
+  job_t        [JOB_DEPTH-1:0]             job_r;
+  logic        [JOB_DEPTH-1:0][       3:0] attempt_r;
+  logic        [JOB_DEPTH-1:0][       0:0] force_r;
+  logic        [JOB_DEPTH-1:0][      15:0] timer_r;
+  logic        [JOB_DEPTH-1:0][WAIT_W-1:0] wait_r;
+  logic        [JOB_DEPTH-1:0]             timeout_r;
+  acq_result_t [JOB_DEPTH-1:0]             res_r;
 
   // Entry selection
-  logic        [JOB_DEPTH-1:0]       free_vec;
-  logic        [JOB_DEPTH-1:0]       queued_vec;
-  logic        [JOB_DEPTH-1:0]       final_vec;
-  logic        [JOB_DEPTH-1:0]       fa_vec;
-  logic        [    JOB_W-1:0]       free_idx;
-  logic        [    JOB_W-1:0]       final_idx;
-  logic        [    JOB_W-1:0]       fa_idx;
-  logic        [    JOB_W-1:0]       issue_pick;
-  logic                              issue_any;
-  logic        [    JOB_W-1:0]       rr_r;
+  logic        [JOB_DEPTH-1:0]             free_vec;
+  logic        [JOB_DEPTH-1:0]             queued_vec;
+  logic        [JOB_DEPTH-1:0]             final_vec;
+  logic        [JOB_DEPTH-1:0]             fa_vec;
+  logic        [    JOB_W-1:0]             free_idx;
+  logic        [    JOB_W-1:0]             final_idx;
+  logic        [    JOB_W-1:0]             fa_idx;
+  logic        [    JOB_W-1:0]             issue_pick;
+  logic                                    issue_any;
+  logic        [    JOB_W-1:0]             rr_r;
 
   always_comb begin
     for (int e = 0; e < JOB_DEPTH; e++) begin
@@ -102,6 +113,30 @@ module gnl_time_jobq
         issue_pick = JOB_W'(e);
         issue_any  = 1'b1;
       end
+    end
+  end
+
+  // Core millisecond prescaler, shared by every waiting entry
+  logic [PRESCALE_W-1:0] prescale_r;
+  logic                  core_tick;
+
+  assign core_tick = prescale_r == PRESCALE_W'(CORE_MS_CYCLES - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || core_tick) begin
+      prescale_r <= '0;
+    end else begin
+      prescale_r <= prescale_r + PRESCALE_W'(1);
+    end
+  end
+
+  // A wait reaches its bound when its core count runs out before its window ends
+  logic [JOB_DEPTH-1:0] bound_hit;
+
+  always_comb begin
+    for (int e = 0; e < JOB_DEPTH; e++) begin
+      bound_hit[e] = (state_r[e] == S_CONFIRM || state_r[e] == S_PENALTY)
+                     && wait_r[e] == '0 && timer_r[e] != '0;
     end
   end
 
@@ -173,15 +208,18 @@ module gnl_time_jobq
       attempt_r <= '0;
       force_r <= '0;
       timer_r <= '0;
+      wait_r <= '0;
+      timeout_r <= '0;
       res_r <= '0;
       rr_r <= JOB_W'(JOB_DEPTH - 1);
       issue_valid_r <= 1'b0;
       issue_idx_r <= '0;
       o_last <= '0;
     end else begin
-      // Timers count down on the millisecond tick
+      // Timers count down on the millisecond tick, wait bounds on the core tick
       for (int e = 0; e < JOB_DEPTH; e++) begin
         if (i_ms_tick && timer_r[e] != '0) timer_r[e] <= timer_r[e] - 16'd1;
+        if (core_tick && wait_r[e] != '0) wait_r[e] <= wait_r[e] - WAIT_W'(1);
 
         if (state_r[e] == S_CONFIRM && timer_r[e] == '0) state_r[e] <= S_FALSE_ALARM;
 
@@ -189,6 +227,16 @@ module gnl_time_jobq
           state_r[e]   <= S_QUEUED;
           attempt_r[e] <= attempt_r[e] + 4'd1;
           force_r[e]   <= 1'b1;
+        end
+
+        if (bound_hit[e] && state_r[e] == S_CONFIRM) begin
+          state_r[e]   <= S_FALSE_ALARM;
+          timeout_r[e] <= 1'b1;
+        end
+
+        if (bound_hit[e] && state_r[e] == S_PENALTY) begin
+          state_r[e] <= S_FINAL;
+          res_r[e].status <= ACQ_ABORT_TIMEOUT;
         end
       end
 
@@ -211,8 +259,10 @@ module gnl_time_jobq
 
       if (i_res_valid && o_res_ready && i_res.handoff) begin
         state_r[i_res.job] <= S_CONFIRM;
-        res_r[i_res.job]   <= i_res;
+        res_r[i_res.job] <= i_res;
         timer_r[i_res.job] <= job_r[i_res.job].confirm_ms;
+        wait_r[i_res.job] <= WAIT_W'(job_r[i_res.job].confirm_ms) + WAIT_W'(2);
+        timeout_r[i_res.job] <= 1'b0;
       end
 
       if (direct_fire) state_r[i_res.job] <= S_FREE;
@@ -223,14 +273,19 @@ module gnl_time_jobq
           state_r[i_confirm.job] <= S_FINAL;
           res_r[i_confirm.job].status <= ACQ_ACQUIRED;
         end else begin
-          state_r[i_confirm.job] <= S_FALSE_ALARM;
+          state_r[i_confirm.job]   <= S_FALSE_ALARM;
+          timeout_r[i_confirm.job] <= 1'b0;
         end
       end
 
       if (o_fa_valid && i_fa_ready) begin
-        if (attempt_r[fa_idx] < job_r[fa_idx].attempts) begin
+        if (timeout_r[fa_idx]) begin
+          state_r[fa_idx] <= S_FINAL;
+          res_r[fa_idx].status <= ACQ_ABORT_TIMEOUT;
+        end else if (attempt_r[fa_idx] < job_r[fa_idx].attempts) begin
           state_r[fa_idx] <= S_PENALTY;
           timer_r[fa_idx] <= job_r[fa_idx].penalty_ms;
+          wait_r[fa_idx]  <= WAIT_W'(job_r[fa_idx].penalty_ms) + WAIT_W'(2);
         end else begin
           state_r[fa_idx] <= S_FINAL;
           res_r[fa_idx].status <= ACQ_FALSE_ALARM;
@@ -252,6 +307,14 @@ module gnl_time_jobq
                    i_res_valid && !o_res_ready |=> i_res_valid && $stable(
       i_res
   ));
+
+  // No wait outlives its bound
+  for (genvar e = 0; e < JOB_DEPTH; e++) begin : g_wait_bound
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[e] == S_CONFIRM || state_r[e] == S_PENALTY) && wait_r[e] == '0
+      |=> !(state_r[e] == S_CONFIRM || state_r[e] == S_PENALTY));
+  end
 `endif
 
 endmodule

@@ -70,6 +70,7 @@ module gnl_time_regs
     output logic                            o_cmem_we,
     output logic            [         11:0] o_cmem_addr,
     output logic            [         31:0] o_cmem_wdata,
+    input  logic                            i_cmem_ready,
     // Job submit
     output logic                            o_submit_valid,
     output job_t                            o_submit_job,
@@ -248,6 +249,7 @@ module gnl_time_regs
                                  || (staged_job.b_needed > staged_job.a_tests)
                                  || (staged_job.v_ms == '0) || (staged_job.verify_peaks == '0)
                                  || (32'(staged_job.verify_peaks) > VERIFY_PEAKS_MAX);
+      submit_refuse[RF_VMS] = 32'(staged_job.v_ms) > V_MS_MAX;
       submit_refuse[RF_CODE_LEN] = (staged_job.code.code_len == '0)
                                    || (32'(staged_job.code.code_len) > CODE_CHIPS);
     end
@@ -400,9 +402,13 @@ module gnl_time_regs
   logic                submit_go;
   logic [REFUSE_W-1:0] refuse_set;
 
+  // A code memory write waits here while gnl_code's write buffer is full
+  logic                cmem_hold;
+
   assign exec_local = (state_r == ST_EXEC) && (target_r == TGT_LOCAL) && strobe_ok_r;
   assign local_err = !local_ok || (is_write_r && local_ro);
-  assign local_we = exec_local && is_write_r && !local_err;
+  assign cmem_hold = is_write_r && addr_r == REG_CMEM_DATA && !i_cmem_ready;
+  assign local_we = exec_local && is_write_r && !local_err && !cmem_hold;
   assign submit_go = local_we && submit_hit && (submit_refuse == '0);
   assign o_submit_valid = submit_go;
   assign o_submit_job = staged_job;
@@ -443,6 +449,8 @@ module gnl_time_regs
             resp_r  <= RESP_SLVERR;
             rdata_r <= '0;
             state_r <= ST_RESP;
+          end else if (target_r == TGT_LOCAL && cmem_hold) begin
+            state_r <= ST_EXEC;
           end else if (target_r == TGT_LOCAL) begin
             resp_r <= (local_err || (submit_hit && is_write_r && submit_refuse != '0))
                       ? RESP_SLVERR : RESP_OKAY;
@@ -662,6 +670,7 @@ module gnl_time_regs
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_bvalid && o_rvalid));
   assert property (@(posedge i_clk) $onehot0({o_base_req, o_chan_req, o_rec_req}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmem_we |-> $past(i_cmem_ready));
 `endif
 
 endmodule

@@ -231,6 +231,7 @@ module gnl_top
   logic                   cmem_we;
   logic [           11:0] cmem_addr;
   logic [           31:0] cmem_wdata;
+  logic                   cmem_ready;
   logic                   ccfg_we;
   logic [       CH_W-1:0] ccfg_ch;
   code_cfg_t              ccfg;
@@ -253,6 +254,7 @@ module gnl_top
     .i_cmem_we   (cmem_we),
     .i_cmem_addr (cmem_addr),
     .i_cmem_wdata(cmem_wdata),
+    .o_cmem_ready(cmem_ready),
     .i_ccfg_we   (ccfg_we),
     .i_ccfg_ch   (ccfg_ch),
     .i_ccfg      (ccfg),
@@ -596,6 +598,7 @@ module gnl_top
     .o_cmem_we       (cmem_we),
     .o_cmem_addr     (cmem_addr),
     .o_cmem_wdata    (cmem_wdata),
+    .i_cmem_ready    (cmem_ready),
     .o_ccfg_we       (ccfg_we),
     .o_ccfg_ch       (ccfg_ch),
     .o_ccfg          (ccfg),

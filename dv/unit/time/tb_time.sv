@@ -1,8 +1,11 @@
 // Unit testbench of gnl_time: AXI4-Lite host tasks, an AXI4 memory model and
 // simple stand-ins for gnl_det, gnl_trk and gnl_loop. +test=NAME picks the test.
-module tb_time;
+module tb_time
   import gnl_pkg::*;
   import gnl_reg_pkg::*;
+#(
+    parameter int unsigned CORE_MS = gnl_pkg::CORE_MS_CYCLES
+);
 
   localparam int unsigned NUM_L1_CH = 4;
   localparam int unsigned NUM_L5_CH = 2;
@@ -69,6 +72,7 @@ module tb_time;
   logic                            cmem_we;
   logic [11:0]                     cmem_addr;
   logic [31:0]                     cmem_wdata;
+  logic                            cmem_ready = 1'b1;
   logic                            ccfg_we;
   logic [CH_W-1:0]                 ccfg_ch;
   code_cfg_t                       ccfg;
@@ -119,7 +123,8 @@ module tb_time;
     .EN_MPMON  (1'b1),
     .NUM_LANES (NUM_LANES),
     .CODE_CHIPS(CODE_CHIPS),
-    .JOB_DEPTH (JOB_DEPTH)
+    .JOB_DEPTH (JOB_DEPTH),
+    .CORE_MS_CYCLES(CORE_MS)
   ) dut (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
@@ -175,6 +180,7 @@ module tb_time;
     .o_cmem_we       (cmem_we),
     .o_cmem_addr     (cmem_addr),
     .o_cmem_wdata    (cmem_wdata),
+    .i_cmem_ready    (cmem_ready),
     .o_ccfg_we       (ccfg_we),
     .o_ccfg_ch       (ccfg_ch),
     .o_ccfg          (ccfg),
@@ -247,7 +253,8 @@ module tb_time;
     repeat (n) @(posedge clk);
   endtask
 
-  // Sample counter, one sample every third cycle
+  // Sample counter, one sample every third cycle unless stopped
+  logic       smp_stop = 1'b0;
   logic [1:0] smp_phase;
   logic       sc_jump_req = 1'b0;
   logic [SC_W-1:0] sc_jump_val;
@@ -260,8 +267,8 @@ module tb_time;
       smp_tmark <= 1'b0;
     end else begin
       smp_phase <= (smp_phase == 2) ? 2'd0 : smp_phase + 2'd1;
-      smp_valid <= (smp_phase == 2);
-      smp_tmark <= (smp_phase == 2) && tmark_req;
+      smp_valid <= (smp_phase == 2) && !smp_stop;
+      smp_tmark <= (smp_phase == 2) && !smp_stop && tmark_req;
       if (smp_valid) sc <= sc + 1;
       if (sc_jump_req) sc <= sc_jump_val;
     end
@@ -707,6 +714,8 @@ module tb_time;
       "corr": test_corr();
       "cancel": test_cancel();
       "reserved": test_reserved();
+      "cmem_hold": test_cmem_hold();
+      "wait_bound": test_wait_bound();
       default: check(0, {"unknown test ", name});
     endcase
 

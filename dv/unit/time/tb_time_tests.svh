@@ -165,30 +165,30 @@ task automatic test_refusals();
   // MARGIN: a start only 100 samples ahead
   wr(ch_reg(1, CH_START_LO), sc[31:0] + 32'd100);
   wr(ch_reg(1, CH_START_HI), sc[63:32]);
-  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, 13'(1) << RF_MARGIN, "MARGIN");
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, REFUSE_W'(1) << RF_MARGIN, "MARGIN");
 
   // BAD_CMD: two command bits
-  expect_refusal(ch_reg(1, CH_CMD), 32'h3, 13'(1) << RF_BAD_CMD, "BAD_CMD two bits");
+  expect_refusal(ch_reg(1, CH_CMD), 32'h3, REFUSE_W'(1) << RF_BAD_CMD, "BAD_CMD two bits");
 
   // SPACING: early tap too close, late tap past a chip, multipath tap too far
   wr(ch_reg(2, CH_TAP23), 32'h0000_0005);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING early");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_SPACING, "SPACING early");
   wr(ch_reg(2, CH_TAP23), 32'h0000_0380);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING early sign");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_SPACING, "SPACING early sign");
   wr(ch_reg(2, CH_TAP23), 32'h0000_0080);
   wr(ch_reg(2, CH_TAP45), 32'h0380_02FF);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING late");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_SPACING, "SPACING late");
   wr(ch_reg(2, CH_TAP45), 32'h0380_0080);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING late sign");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_SPACING, "SPACING late sign");
   wr(ch_reg(2, CH_TAP45), 32'h02E0_0380);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_SPACING, "SPACING multipath");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_SPACING, "SPACING multipath");
   wr(ch_reg(2, CH_TAP45), 32'h0380_0380);
 
   // CODE_LEN on a channel: zero and one past 10,230
   wr(ch_reg(2, CH_CODE_LEN), 32'h0000_0000);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_CODE_LEN, "CODE_LEN zero");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_CODE_LEN, "CODE_LEN zero");
   wr(ch_reg(2, CH_CODE_LEN), 32'd10231 << 16);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h1, 13'(1) << RF_CODE_LEN, "CODE_LEN long");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, REFUSE_W'(1) << RF_CODE_LEN, "CODE_LEN long");
   wr(ch_reg(2, CH_CODE_LEN), 32'd10230 << 16);
   wr(ch_reg(2, CH_CMD), 32'h1);
   wait_not_pending(2);
@@ -196,18 +196,18 @@ task automatic test_refusals();
   // PENDING: hold the done back, then write again
   cmt_auto_done = 0;
   start_channel(0);
-  expect_refusal(ch_reg(0, CH_TAP01), 32'h0080_0100, 13'(1) << RF_PENDING, "PENDING shadow");
-  expect_refusal(ch_reg(0, CH_CMD), 32'h2, 13'(1) << RF_PENDING, "PENDING command");
+  expect_refusal(ch_reg(0, CH_TAP01), 32'h0080_0100, REFUSE_W'(1) << RF_PENDING, "PENDING shadow");
+  expect_refusal(ch_reg(0, CH_CMD), 32'h2, REFUSE_W'(1) << RF_PENDING, "PENDING command");
 
   // HANDOFF: pending channel, L5 channel, absent channel, enabled channel
   job_ctrl_handoff(0);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF pending");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "HANDOFF pending");
   rd(REG_JOBQ_STATUS, value);
   check(value[3:0] == 0, "refused jobs take no entry");
   job_ctrl_handoff(4);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF not L1");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "HANDOFF not L1");
   job_ctrl_handoff(9);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF absent");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "HANDOFF absent");
 
   // CANCEL is the one command taken while pending
   wr(ch_reg(0, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
@@ -220,68 +220,82 @@ task automatic test_refusals();
   wait_not_pending(1);
   check(ch_enabled[1], "channel 1 running");
   job_ctrl_handoff(1);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF enabled");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "HANDOFF enabled");
 
   // BAD_CMD: start of an enabled channel
   wr(ch_reg(1, CH_START_LO), sc[31:0] + 32'd20000);
   wr(ch_reg(1, CH_START_HI), sc[63:32]);
-  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, 13'(1) << RF_BAD_CMD,
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_START_BIT, REFUSE_W'(1) << RF_BAD_CMD,
                  "BAD_CMD start while enabled");
 
   // HANDOFF: reserved by an earlier job, and RESERVED on a command
   job_ctrl_handoff(3);
   wr(REG_JOB_SUBMIT, 1);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "HANDOFF reserved");
-  expect_refusal(ch_reg(3, CH_CMD), 32'h1, 13'(1) << RF_RESERVED, "RESERVED");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "HANDOFF reserved");
+  expect_refusal(ch_reg(3, CH_CMD), 32'h1, REFUSE_W'(1) << RF_RESERVED, "RESERVED");
   wr(REG_JOB_CTRL, 32'h100);
 
   // NC, VERIFY and CODE_LEN on a job
   wr(REG_JOB_DWELL, 32'h0203_2300);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_NC, "NC zero");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_NC, "NC zero");
   wr(REG_JOB_DWELL, 32'h0203_2341);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_NC, "NC 65");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_NC, "NC 65");
   wr(REG_JOB_DWELL, 32'h0203_2340);
   wr(REG_JOB_SUBMIT, 1);
   wr(REG_JOB_DWELL, 32'h0203_320A);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY B above A");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VERIFY, "VERIFY B above A");
   wr(REG_JOB_DWELL, 32'h0203_200A);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY A zero");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VERIFY, "VERIFY A zero");
   wr(REG_JOB_DWELL, 32'h0503_230A);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY five peaks");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VERIFY, "VERIFY five peaks");
   wr(REG_JOB_DWELL, 32'h0200_230A);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_VERIFY, "VERIFY V zero");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VERIFY, "VERIFY V zero");
   wr(REG_JOB_DWELL, 32'h0203_230A);
   wr(REG_JOB_CODE_LEN, 32'd1024 << 16);
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_CODE_LEN, "CODE_LEN job");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_CODE_LEN, "CODE_LEN job");
   wr(REG_JOB_CODE_LEN, 32'd1023 << 16);
 
   // Two causes at once
   wr(REG_JOB_DWELL, 32'h0203_3200);
-  expect_refusal(REG_JOB_SUBMIT, 1, (13'(1) << RF_NC) | (13'(1) << RF_VERIFY), "NC and VERIFY");
+  expect_refusal(REG_JOB_SUBMIT, 1, (REFUSE_W'(1) << RF_NC) | (REFUSE_W'(1) << RF_VERIFY), "NC and VERIFY");
   wr(REG_JOB_DWELL, 32'h0203_230A);
 
-  // QUEUE_FULL: two jobs held, two more fill the queue
+  // VMS: V of 21 and 31 refused, 20 taken, and a capture job ignores V
+  wr(REG_JOB_DWELL, 32'h0215_230A);
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VMS, "VMS 21");
+  wr(REG_JOB_DWELL, 32'h021F_230A);
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_VMS, "VMS 31");
+  wr(REG_JOB_DWELL, 32'h021F_320A);
+  expect_refusal(REG_JOB_SUBMIT, 1, (REFUSE_W'(1) << RF_VMS) | (REFUSE_W'(1) << RF_VERIFY),
+                 "VMS and VERIFY");
+  wr(REG_JOB_DWELL, 32'h0214_230A);
   wr(REG_JOB_SUBMIT, 1);
+  wr(REG_JOB_CTRL, 32'h101);
+  wr(REG_JOB_DWELL, 32'h0215_230A);
   wr(REG_JOB_SUBMIT, 1);
+  wr(REG_JOB_CTRL, 32'h100);
+  wr(REG_JOB_DWELL, 32'h0203_230A);
+
+  // QUEUE_FULL: the four jobs taken above fill the queue
   rd(REG_JOBQ_STATUS, value);
   check(value[JOBQ_STATUS_FULL_BIT] && value[3:0] == 4'd4, "queue full");
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
 
   // Seeds: no bit sync, wrong channels
-  expect_refusal(REG_SEED_REQ, 32'h0000_0401, 13'(1) << RF_BIT_SYNC, "BIT_SYNC");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0401, REFUSE_W'(1) << RF_BIT_SYNC, "BIT_SYNC");
   bit_sync[1] = 1'b1;
-  expect_refusal(REG_SEED_REQ, 32'h0000_0404, 13'(1) << RF_SEED_CH, "SEED_CH L1 as L5");
-  expect_refusal(REG_SEED_REQ, 32'h0000_0504, 13'(1) << RF_SEED_CH, "SEED_CH L5 as L1");
-  expect_refusal(REG_SEED_REQ, 32'h0000_0601, 13'(1) << RF_SEED_CH, "SEED_CH absent L5");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0404, REFUSE_W'(1) << RF_SEED_CH, "SEED_CH L1 as L5");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0504, REFUSE_W'(1) << RF_SEED_CH, "SEED_CH L5 as L1");
+  expect_refusal(REG_SEED_REQ, 32'h0000_0601, REFUSE_W'(1) << RF_SEED_CH, "SEED_CH absent L5");
   wr(REG_SEED_BIAS, 32'h1234);
   wr(REG_SEED_REQ, 32'h0000_0401);
   check(seed_log.size() == 1 && seed_log[0].l1_ch == 1 && seed_log[0].l5_ch == 4
         && seed_log[0].code_bias == 32'h1234, "seed request issued");
 
   // Ring configuration
-  expect_refusal(ring_reg(RING_ACQ, RING_ADDR), 32'h2000, 13'(1) << RF_RING_CFG, "RING_CFG addr");
-  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 0, 13'(1) << RF_RING_CFG, "RING_CFG size 0");
-  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 17, 13'(1) << RF_RING_CFG, "RING_CFG size 17");
+  expect_refusal(ring_reg(RING_ACQ, RING_ADDR), 32'h2000, REFUSE_W'(1) << RF_RING_CFG, "RING_CFG addr");
+  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 0, REFUSE_W'(1) << RF_RING_CFG, "RING_CFG size 0");
+  expect_refusal(ring_reg(RING_MEAS, RING_SIZE), 17, REFUSE_W'(1) << RF_RING_CFG, "RING_CFG size 17");
   wr(ring_reg(RING_MEAS, RING_SIZE), 16);
 endtask
 
@@ -388,7 +402,7 @@ task automatic test_commit();
   // Cancel a pending NCO commit
   cmt_auto_done = 0;
   wr(ch_reg(1, CH_CMD), 32'h2);
-  expect_refusal(ch_reg(1, CH_CMD), 32'h2, 13'(1) << RF_PENDING, "second commit while pending");
+  expect_refusal(ch_reg(1, CH_CMD), 32'h2, REFUSE_W'(1) << RF_PENDING, "second commit while pending");
   wr(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
   last = cmt_log[$];
   check(last.kind == CMT_DISABLE && last.gen == 4'd6, "cancel is a disable with a new generation");
@@ -429,7 +443,7 @@ task automatic test_queue_full();
   for (int j = 0; j < JOB_DEPTH; j++) submit_job(j, 0, 0);
   rd(REG_JOBQ_STATUS, value);
   check(value[3:0] == 4'd4 && value[JOBQ_STATUS_FULL_BIT], "four jobs held");
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_QUEUE_FULL, "QUEUE_FULL");
 
   // One job ends, one entry frees
   run_jobs(1, 0);
@@ -600,10 +614,10 @@ task automatic test_handoff();
   wr(REG_JOB_CTRL, 32'h200 | (32'(1) << JOB_CTRL_HANDOFF_EN_BIT) | (32'(2) << 16));
   wr(REG_JOB_TAG, 32'd60);
   wr(REG_JOB_SUBMIT, 1);
-  expect_refusal(ch_reg(2, CH_CMD), 32'h2, 13'(1) << RF_RESERVED, "commit to reserved channel");
+  expect_refusal(ch_reg(2, CH_CMD), 32'h2, REFUSE_W'(1) << RF_RESERVED, "commit to reserved channel");
   rd(ch_reg(2, CH_STATE), value);
   check(value[CH_STATE_RESERVED_BIT] && value[CH_STATE_JOB_LSB+:3] == 3'd0, "reserved by job 0");
-  expect_refusal(REG_JOB_SUBMIT, 1, 13'(1) << RF_HANDOFF, "second job on the channel");
+  expect_refusal(REG_JOB_SUBMIT, 1, REFUSE_W'(1) << RF_HANDOFF, "second job on the channel");
   wr(ch_reg(2, CH_TAP01), 32'h0080_0100);
 
   // First attempt: verified, started, then the loop reports no lock
@@ -945,7 +959,7 @@ task automatic test_cancel();
   tick(50);
   rd(ch_reg(1, CH_STATE), value);
   check(value[CH_STATE_PENDING_BIT], "far start pending");
-  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT, 13'(1) << RF_PENDING,
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT, REFUSE_W'(1) << RF_PENDING,
                  "plain disable refused while pending");
 
   // The cancel goes out as a disable with the next generation
@@ -963,7 +977,7 @@ task automatic test_cancel();
   check(value[CH_STATE_PENDING_BIT], "a done for the replaced start keeps the channel pending");
   rd(REG_STATUS, value);
   check(!value[ST_CMT_DONE], "no CMT_DONE for the replaced start");
-  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_COMMIT_NCO_BIT, 13'(1) << RF_PENDING,
+  expect_refusal(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_COMMIT_NCO_BIT, REFUSE_W'(1) << RF_PENDING,
                  "still pending after the stale done");
 
   // The done of the disable clears it
@@ -1080,4 +1094,230 @@ task automatic test_reserved();
   check(fe_cfg[BAND_L1] == '0, "FE_CFG0 reserved bits reach no field");
   wr(ch_reg(0, CH_TAP6), 32'hFFFC_FC00 | 32'h0000_0100);
   rd_check(ch_reg(0, CH_TAP6), 32'h0000_0100, "CH_TAP6 keeps tap 6 only");
+endtask
+
+// Code memory writes held while gnl_code's write buffer is full
+int cmem_fill = 0;
+int cmem_drain_gap = 0;
+
+always @(posedge clk) begin
+  if (cmem_drain_gap == 0) begin
+    cmem_fill <= 0;
+  end else begin
+    cmem_fill <= cmem_fill + int'(cmem_we)
+                 - ((cmem_fill > 0 && cycle % longint'(cmem_drain_gap) == 0) ? 1 : 0);
+  end
+end
+
+task automatic test_cmem_hold();
+  logic [31:0] value;
+  logic [31:0] seen_data[$];
+  logic [11:0] seen_addr[$];
+  bit released = 0;
+  wait_sweep();
+  wr(REG_CMEM_ADDR, 32'd40);
+
+  // Buffer full: the write, its response and a read behind it all wait
+  @(negedge clk) cmem_ready = 1'b0;
+  fork
+    wr(REG_CMEM_DATA, 32'h1111_2222);
+    begin
+      tick(20);
+      rd(REG_CMEM_ADDR, value);
+      check(released, "read behind a held write returned early");
+      check(value == 32'd41, $sformatf("read behind the held write: CMEM_ADDR %0d", value));
+    end
+    begin
+      repeat (300) begin
+        @(posedge clk);
+        check(!cmem_we, "code memory written while the buffer is full");
+        check(!bvalid, "write response while the buffer is full");
+        check(!rvalid, "read served while a write is held");
+      end
+      @(negedge clk);
+      released = 1;
+      cmem_ready = 1'b1;
+      wait_for(cmem_we, 10, "held code memory write");
+      check(cmem_addr == 12'd40 && cmem_wdata == 32'h1111_2222, "held write contents");
+    end
+  join
+
+  // A burst of twelve against a buffer of four that drains every 37 cycles
+  cmem_drain_gap = 37;
+  fork
+    begin
+      for (int w = 0; w < 12; w++) wr(REG_CMEM_DATA, 32'hC0DE_0000 + 32'(w));
+    end
+    begin
+      while (seen_data.size() < 12) begin
+        @(posedge clk);
+        if (cmem_we) begin
+          check(cmem_fill < 4, "write into a full buffer");
+          seen_data.push_back(cmem_wdata);
+          seen_addr.push_back(cmem_addr);
+        end
+      end
+    end
+    begin
+      forever begin
+        @(negedge clk);
+        cmem_ready = cmem_fill < 4;
+      end
+    end
+  join_any
+  disable fork;
+  @(negedge clk) cmem_ready = 1'b1;
+  cmem_drain_gap = 0;
+  for (int w = 0; w < 12; w++) begin
+    check(seen_data[w] == 32'hC0DE_0000 + 32'(w) && seen_addr[w] == 12'(41 + w),
+          $sformatf("burst word %0d: 0x%08h at %0d", w, seen_data[w], seen_addr[w]));
+  end
+  rd_check(REG_CMEM_ADDR, 32'd53, "CMEM_ADDR after the burst");
+endtask
+
+// Confirmation and penalty waits with the samples stopped
+task automatic wait_record(input int count, input int limit, input string what);
+  logic [31:0] value;
+  int n = 0;
+  do begin
+    tick(500);
+    rd(ring_reg(RING_ACQ, RING_WP), value);
+    n += 500;
+  end while (int'(value) < count && n < limit);
+  check(int'(value) == count, $sformatf("%s: RING_WP %0d, expected %0d", what, value, count));
+endtask
+
+task automatic submit_ho(input int tag, input int ch, input int attempts);
+  wr(REG_JOB_CTRL, (32'(attempts) << JOB_CTRL_ATTEMPTS_LSB)
+                   | (32'(1) << JOB_CTRL_HANDOFF_EN_BIT) | (32'(ch) << JOB_CTRL_HANDOFF_CH_LSB));
+  wr(REG_JOB_TAG, 32'(tag));
+  wr(REG_JOB_SUBMIT, 1);
+endtask
+
+function automatic int disables(input int ch);
+  int count = 0;
+  foreach (cmt_log[i]) if (cmt_log[i].kind == CMT_DISABLE && cmt_log[i].ch == CH_W'(ch)) count++;
+  return count;
+endfunction
+
+task automatic wait_core_tick(input int index, input int left);
+  do @(negedge clk);
+  while (!(dut.u_jobq.core_tick && int'(dut.u_jobq.wait_r[index]) == left));
+endtask
+
+task automatic test_wait_bound();
+  logic [31:0] value;
+  acq_result_t r;
+  byte unsigned bytes[64];
+  longint t0;
+  longint elapsed;
+  int idx;
+  int jobs;
+  // A 1 ms window of samples every third cycle lasts 122,760 cycles, within two core ms
+  check(2 * CORE_MS > 125_000 && CORE_MS < 122_760, "core millisecond out of the test's range");
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0008_0000, 4);
+  wr(REG_JOB_TIMING, 32'h0001_0001);
+
+  // Confirmation wait, samples stopped: disable, timeout record, release
+  submit_ho(80, 1, 2);
+  run_jobs(1, 0);
+  idx = issued[0].index;
+  r = make_result(idx, 80, 1, 11);
+  @(negedge clk) smp_stop = 1'b1;
+  send_result(r);
+  t0 = cycle;
+  wait_record(1, 5 * CORE_MS, "confirmation timeout record");
+  elapsed = cycle - t0;
+  check(elapsed > 2 * CORE_MS && elapsed < 3 * CORE_MS + 2000,
+        $sformatf("confirmation bound after %0d cycles", elapsed));
+  expect_acq(bytes, r, ACQ_ABORT_TIMEOUT, 1, 1);
+  check_record(32'h0008_0000, bytes, "confirmation timeout record");
+  check(disables(1) == 1, "timed-out confirmation disables the channel once");
+  rd(ch_reg(1, CH_STATE), value);
+  check(!value[CH_STATE_RESERVED_BIT] && !value[CH_STATE_ENABLED_BIT],
+        "channel released and disabled");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "entry freed");
+  check(issued.size() == 1, "no retry after a timeout");
+
+  // Penalty wait, samples stopped after the false alarm: no second disable
+  @(negedge clk) smp_stop = 1'b0;
+  submit_ho(81, 2, 2);
+  run_jobs(1, 0);
+  idx = issued[1].index;
+  r = make_result(idx, 81, 1, 12);
+  send_result(r);
+  tick(20);
+  send_confirm(JOB_W'(idx), 0);
+  tick(30);
+  check(disables(2) == 1, "false alarm disables channel 2");
+  @(negedge clk) smp_stop = 1'b1;
+  t0 = cycle;
+  wait_record(2, 5 * CORE_MS, "penalty timeout record");
+  elapsed = cycle - t0;
+  check(elapsed > 2 * CORE_MS && elapsed < 3 * CORE_MS + 2000,
+        $sformatf("penalty bound after %0d cycles", elapsed));
+  expect_acq(bytes, r, ACQ_ABORT_TIMEOUT, 1, 2);
+  check_record(32'h0008_0040, bytes, "penalty timeout record");
+  check(disables(2) == 1, "a penalty timeout sends no second disable");
+  check(issued.size() == 2, "no retry after a penalty timeout");
+  rd(ch_reg(2, CH_STATE), value);
+  check(!value[CH_STATE_RESERVED_BIT], "channel 2 released");
+
+  // Samples running: the one-millisecond window ends before the bound
+  @(negedge clk) smp_stop = 1'b0;
+  submit_ho(82, 3, 1);
+  run_jobs(1, 0);
+  idx = issued[2].index;
+  r = make_result(idx, 82, 1, 13);
+  send_result(r);
+  wait_record(3, 4 * CORE_MS, "false alarm record");
+  expect_acq(bytes, r, ACQ_FALSE_ALARM, 1, 3);
+  check_record(32'h0008_0080, bytes, "window ends first");
+
+  // Window end and bound in one cycle: the window wins and the penalty follows
+  submit_ho(83, 1, 2);
+  run_jobs(1, 0);
+  idx = issued[3].index;
+  r = make_result(idx, 83, 1, 14);
+  @(negedge clk) smp_stop = 1'b1;
+  send_result(r);
+  wait_core_tick(idx, 1);
+  check(int'(dut.u_jobq.timer_r[idx]) == 1, "confirmation timer still running");
+  force dut.ms_tick = 1'b1;
+  @(negedge clk);
+  release dut.ms_tick;
+  check(int'(dut.u_jobq.wait_r[idx]) == 0 && int'(dut.u_jobq.timer_r[idx]) == 0,
+        "window end and bound in one cycle");
+  tick(30);
+  check(disables(1) == 2, "the window's false alarm disables channel 1");
+  t0 = cycle;
+  wait_record(4, 5 * CORE_MS, "timeout record after the penalty");
+  elapsed = cycle - t0;
+  check(elapsed > 2 * CORE_MS, $sformatf("record %0d cycles after the window, not at once", elapsed));
+  check(issued.size() == 4, "the penalty wait timed out before a retry");
+  expect_acq(bytes, r, ACQ_ABORT_TIMEOUT, 1, 1);
+  check_record(32'h0008_00C0, bytes, "penalty after a same-cycle window end");
+
+  // Lock and bound in one cycle: the lock wins
+  submit_ho(84, 2, 2);
+  run_jobs(1, 0);
+  idx = issued[4].index;
+  r = make_result(idx, 84, 1, 15);
+  send_result(r);
+  wait_core_tick(idx, 1);
+  @(negedge clk);
+  confirm.job = JOB_W'(idx);
+  confirm.locked = 1'b1;
+  confirm_valid = 1'b1;
+  check(int'(dut.u_jobq.wait_r[idx]) == 0, "lock in the bound's cycle");
+  @(negedge clk);
+  confirm_valid = 1'b0;
+  wait_record(5, 20_000, "acquired record");
+  expect_acq(bytes, r, ACQ_ACQUIRED, 1, 2);
+  check_record(32'h0008_0100, bytes, "lock wins over the bound");
+  jobs = disables(2);
+  check(jobs == 1, $sformatf("no disable for the locked channel (%0d in all)", jobs));
+  @(negedge clk) smp_stop = 1'b0;
 endtask
