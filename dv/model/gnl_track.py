@@ -169,9 +169,9 @@ def pair_fields(value):
     return tuple(out)
 
 
-def sample_path_pairs(codes, en_l5=True):
+def sample_path_pairs(codes, en_l5=True, dc_shift=DC_SHIFT):
     rq = {name: dict(freeze=1, manual=value) for name, value in RQ_MANUAL.items()}
-    out = path.SamplePath(dc_shift=(DC_SHIFT, DC_SHIFT), rq=rq, en_l5=en_l5).run(codes)
+    out = path.SamplePath(dc_shift=(dc_shift, dc_shift), rq=rq, en_l5=en_l5).run(codes)
     return {0: out["l1_pairs"], 1: out.get("l5_pairs")}
 
 

@@ -111,14 +111,19 @@ def main():
         print("MISMATCH the run left no file start or no tracking trace")
         return 1
     file_sc = int(pathlib.Path("file_sc.txt").read_text().split()[0])
+    # The front-end model starts the file over at its end, and logs every sample it drives
     table = np.loadtxt("samples.txt", dtype=np.int64, ndmin=2)
-    codes = np.zeros((file_sc + len(table), 4), dtype=np.int64)
-    codes[file_sc:] = table[:, 0:4]
+    driven = len(table)
+    if pathlib.Path("adc_log.txt").exists():
+        with open("adc_log.txt") as log:
+            driven = max(driven, sum(1 for _ in log))
+    codes = np.zeros((file_sc + driven, 4), dtype=np.int64)
+    codes[file_sc:] = table[np.arange(driven) % len(table), 0:4]
     if not en_l5:
         codes[:, 2:4] = 0
 
     # Sample path, pair for pair
-    pairs = track.sample_path_pairs(codes, en_l5)
+    pairs = track.sample_path_pairs(codes, en_l5, config.get("dc_shift", track.DC_SHIFT))
     last_pair = {}
     for band, name in ((0, "l1"), (1, "l5")):
         seen = model.read_pairs(f"trace_{name}_pairs.txt")
@@ -161,12 +166,16 @@ def main():
                 carr, code = c["carr_rate"], c["code_rate"]
         else:
             starts[ch] = track.start_values(channel, file_sc)
-            starts[ch].update(carr_rate=carr, code_rate=code)
+            starts[ch].update(carr_rate=carr, code_rate=code, gen=channel["gen"])
         if commits:
             c = commits[0]
             want = dict(carr_rate=carr, code_rate=code, code_len=channel["code"]["code_len"], gen=starts[ch]["gen"],
                         taps=track.tap_words(channel["taps"]), start_sc=starts[ch]["start_sc"],
                         carr_phase=starts[ch]["carr_phase"], code_frac=starts[ch]["code_frac"])
+            if not params["EN_MPMON"]:
+                # Only early, prompt and late exist without the multipath monitor
+                want["taps"] = want["taps"][2:5]
+                c = dict(c, taps=c["taps"][2:5])
             diff = {k: (c[k], v) for k, v in want.items() if c[k] != v}
             if diff:
                 problems.append(f"channel {ch}: start commit differs from what the host wrote (seen, written) {diff}")

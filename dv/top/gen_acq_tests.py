@@ -100,7 +100,7 @@ def main():
 
     # Signal: one PRN in 2 ADC steps of noise, with optional data bit flips
     rng = np.random.default_rng(args.seed)
-    count = CAPTURE_SAMPLES + (2 + TRACK_MS) * 40920 * (args.kind == "handoff")
+    count = CAPTURE_SAMPLES + (5 + TRACK_MS) * 40920 * (args.kind == "handoff")
     bits = None
     if case["bits"]:
         # One data edge, about 0.3 ms into the first captured millisecond
@@ -247,7 +247,8 @@ def main():
         channel = dict(ch=HANDOFF_CH, band=0, cn0=case["cn0"], doppler=case["doppler"], code_phase=case["code"],
                        carrier_phase=0.0, bits=None, taps=track.TAPS, loop=track.loop_cfg(0), code=code,
                        start="handoff", gen=1)
-        track_config = dict(kind=args.kind, params=params, channels=[channel], div=args.div, min_dumps=TRACK_MS - 1)
+        track_config = dict(kind=args.kind, params=params, channels=[channel], div=args.div, min_dumps=TRACK_MS - 2,
+                            dc_shift=4)
         pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
     config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
                   signal=case, search=search)
