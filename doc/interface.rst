@@ -640,7 +640,12 @@ Code  Status              Meaning
 0x15  ACQ_ABORT_TIMEOUT   A confirmation or penalty wait reached its bound (see Wait bound)
 ====  ==================  ================================================================
 
-Codes 0x12 to 0x14 are reserved and not written by this version.
+Codes 0x12 to 0x14 are reserved and not written by this version. An
+ACQ_ABORT_RESTART or ACQ_ABORT_PARITY record carries zero peaks, floor,
+threshold, crossings, test counts, peaks_verified and saturated, whichever
+step of the job was cut off. ACQ_FALSE_ALARM and ACQ_ABORT_TIMEOUT records
+carry the search result that was parked for the confirmation, with only the
+status changed.
 
 Measurement record (type 0x02), from ``meas_t``:
 
