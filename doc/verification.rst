@@ -73,7 +73,9 @@ the file may start at, the phases and start SC that put a channel exactly on
 the signal, so a channel starts at the true code phase although the file's
 arrival is only known during the run. ``WAITF`` waits until SC reaches a
 given file entry, ``WAITREG`` polls a register until it matches, and
-``SCLK`` stops or restarts the sample clock.
+``SCLK`` stops or restarts the sample clock. ``WT`` times a write's response
+against one taken while nothing could hold it (``WTB``), which checks the
+stated worst-case hold of a ``CMEM_DATA`` write.
 
 Model
 -----
@@ -250,7 +252,8 @@ top_track_all            The same with both L1 channels (PRN 3 and 17) and the L
 top_track_cmem           Memory-coded L1 and L5 channels track while the host rewrites a third code region
                          with back-to-back ``CMEM_DATA`` writes (three stale rounds, then the code). The
                          third channel then starts on that region, so a lost or reordered write shows in its
-                         dumps.
+                         dumps, and each of those writes must be answered within 124 cycles of an unheld
+                         one.
 top_host_vms             V of 21, 24 and 31 refused with VMS alone, with NC and VERIFY faults together, V of
                          0 refused with VERIFY only, and V of 20 accepted.
 top_acq_order            A search whose signal enters the peak list last, so the slot order differs from the
@@ -268,12 +271,18 @@ top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a fu
                          chained models.
 top_full_search_l1only   The same on the L1-only build.
 top_full_load            At 128 lanes, every channel of the build enabled at once at the product sample
-                         rate. Three run on signals at their true phase and eight on stored codes, and one
-                         more starts last, after its stored code was rewritten back to back under full
-                         load. Every channel's dumps and updates, and every correlation record in the
-                         ring, against the chained models. The scheduler's once-per-pair assertion runs
+                         rate. Three run on LFSR codes and signals at their true phase, the others on
+                         stored codes and noise, and one more starts last, after its stored code was
+                         rewritten back to back under full load, each write answered within 124 cycles of
+                         an unheld one. The host starts the channels one after another a little ahead of
+                         SC, so their code epochs fall within a few pairs of each other. Every channel's
+                         dumps and updates, and every correlation record in the ring, against the chained
+                         models, with no dump dropped. The scheduler's once-per-pair assertion runs
                          throughout.
 top_full_load_l1only     The same with 48 L1 channels on the L1-only build.
+top_full_spread          As top_full_load, with the host starts spread evenly over a millisecond, so the
+                         epochs are spread as satellites' code phases would spread them.
+top_full_spread_l1only   The same on the L1-only build.
 =======================  =====================================================================================
 
 The acquisition tests place the signal through the code phase at file sample
@@ -294,10 +303,13 @@ B5, B7   top_sample_path at SAMPLE_DIV = 3
 O1       top_host_commits (a start far ahead, PENDING, CANCEL), top_host_refusals (MARGIN)
 L2       top_host_refusals (hand-off channel absent, L5, reserved, RESERVED on a command)
 L3       top_host_rings
+O4       top_full_search, top_full_search_l1only (a hand-off starts its channel at chip 0
+         on the loop model's start, and the channel tracks bit for bit)
+B7       top_track_all (an L5 channel served every 12 cycles at the fastest sample rate,
+         bit for bit)
 =======  ================================================================================
 
-The other findings need tracking at the top level and are not covered by a
-top-level test yet.
+The other findings are not covered by a top-level test yet.
 
 Cover points
 ~~~~~~~~~~~~
@@ -335,14 +347,12 @@ changes.
 =================  ==========================================================================
 Test               Case
 =================  ==========================================================================
-top_regs,          The channel tap reset values of the register table and of the text
-top_regs_l1only    disagree, and so does the treatment of bits outside fields. Both are
-                   questions for the host interface.
-top_host_commits   Channel 1 is started with a start SC 2^40 ahead, so the commit stays
-                   pending, and then CANCEL is written. The interface page says the DISABLE
-                   sent for a CANCEL replaces the pending commit in gnl_trk and one done
-                   answers both. Instead the assertion ``a_one_pending_commit`` in gnl_trk
-                   fires at the CANCEL and the simulation stops.
+top_full_load      In this test and top_full_load_l1only the channels are started one after
+                   another, so their code epochs fall within a few pairs of each other. The
+                   dump FIFO towards gnl_loop holds four dumps and the engine serves one in
+                   374 to 574 cycles, so most dumps are dropped every millisecond and
+                   DUMP_DROP is set. The loop budget of the architecture (72 updates per
+                   millisecond) assumes the epochs are spread.
 =================  ==========================================================================
 
 Level loops that run (rather than frozen steps) are checked only in the decimator's

@@ -39,6 +39,8 @@
   // Host script written by a generator. One operation per line, numbers in
   // hex unless noted:
   //   W addr data resp            write, expected response
+  //   WTB addr data resp          write whose answer time becomes the baseline
+  //   WT addr data resp cycles    write answered within this many cycles more, decimal
   //   WS addr data strb resp      write with strobes
   //   WU addr data resp           write with an unaligned address
   //   R addr data mask resp       read, data compared under mask
@@ -62,6 +64,9 @@
   //   WAITF entry cycles          wait until SC reaches the pop of this sample file entry, decimal
   //   SCLK on                     stop (0) or run (1) the sample clock
   //   WAITREG addr data mask cyc  poll a register until it matches under the mask, cycles decimal
+  int unsigned write_cycles_base = 0;
+  int unsigned write_cycles_max = 0;
+
   // One script line. A table line carries its key in front, which the
   // caller has already stripped.
   task automatic run_op(string line, int line_no);
@@ -75,12 +80,30 @@
     logic [ 1:0] rresp;
     logic [ 1:0] bresp;
     string       text;
+    longint      started;
 
     void'($sscanf(line, "%s", op));
       case (op)
         "W": begin
           void'($sscanf(line, "%s %h %h %h", op, a, b, c));
           host.write_expect(a[15:0], b, c[1:0], $sformatf("line %0d", line_no));
+        end
+        "WT", "WTB": begin
+          // Write answered within some cycles more than the baseline, which a
+          // WTB write sets
+          void'($sscanf(line, "%s %h %h %h %d", op, a, b, c, d));
+          started = core_cycles;
+          host.write(a[15:0], b, bresp);
+          e = 32'(core_cycles - started);
+          tb_check(bresp === c[1:0], $sformatf("line %0d: write %h <- %h answered %b, expected %b", line_no, a[15:0],
+                                               b, bresp, c[1:0]));
+          if (op == "WTB") begin
+            write_cycles_base = e;
+          end else begin
+            tb_check(e <= write_cycles_base + d, $sformatf("line %0d: write %h answered after %0d cycles, %0d more than unheld",
+                                                           line_no, a[15:0], e, e - write_cycles_base));
+            if (e > write_cycles_max) write_cycles_max = e;
+          end
         end
         "WS": begin
           void'($sscanf(line, "%s %h %h %h %h", op, a, b, c, d));
@@ -312,6 +335,9 @@
       $fclose(table_fd);
     end
     $fclose(fd);
+    if (write_cycles_max > 0) begin
+      $display("timed write responses: %0d cycles unheld, %0d the longest", write_cycles_base, write_cycles_max);
+    end
   endtask
 
   // Generic directed test driven by host.txt

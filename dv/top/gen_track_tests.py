@@ -30,6 +30,7 @@ TABLE_SPAN = range(0, 3000)
 CMEM_L1_BASE = (0, 512)
 CMEM_L5_BASE = 1024
 CMEM_ROUNDS = 4
+L5_STORED = 4
 
 
 def l1_channel(ch, prn, cn0, doppler, code_phase, rng, chips=None, mem_base=0):
@@ -111,10 +112,17 @@ def start_table(script, channels, name):
     pathlib.Path(name).write_text("\n".join(lines) + "\n")
 
 
-def cmem_block(script, base, words):
+# Longest hold of a CMEM_DATA answer beyond an unheld one
+CMEM_HOLD_CYCLES = 124
+
+
+def cmem_block(script, base, words, timed=False):
     script.write("CMEM_ADDR", base)
     for word in words:
-        script.write("CMEM_DATA", word)
+        if timed:
+            script.op(f"WT {script.r['CMEM_DATA'].addr:04x} {word:08x} {OKAY} {CMEM_HOLD_CYCLES}  # CMEM_DATA")
+        else:
+            script.write("CMEM_DATA", word)
 
 
 def host_channel(ch, band, rng, chips=None, mem_base=0):
@@ -132,28 +140,29 @@ def host_channel(ch, band, rng, chips=None, mem_base=0):
 def full_load(args, params):
     """Every channel of the build at once, at the product sample rate, with a
     correlation record for every dump and one channel's stored code rewritten
-    back to back under full load before it starts."""
+    back to back under full load before it starts. The host starts the
+    channels one after another, so their code epochs fall within a few pairs
+    of each other, or with --spread evenly over a millisecond."""
     rng = np.random.default_rng(args.seed)
     script = Script(params)
     l1, en_l5 = params["NUM_L1_CH"], params["EN_L5"]
     l5 = params["NUM_L5_CH"] if en_l5 else 0
 
-    # Signal channels at their true phase, the rest on noise
+    # Signal channels on LFSR codes at their true phase, the rest on stored
+    # codes and noise. Every stored-code service reads both memory banks, so
+    # the chip service leaves the host few free cycles at full load.
     table = [l1_channel(0, 3, args.cn0, 1250.0, 100.3, rng), l1_channel(1, 17, args.cn0, -2130.0, 611.7, rng)]
     if en_l5:
         table.append(l5_channel(l1, args.cn0, 1250.0 * 115 / 154, 4021.4, rng))
-    stored = {}
     hosted = []
     base = 0
     for ch in range(2, l1 - 1):
-        chips = None
-        if ch >= l1 - 9:
-            chips = rng.integers(0, 2, 1023)
-            stored[ch] = base
-            base += 32
-        hosted.append(host_channel(ch, 0, rng, chips, stored.get(ch, 0)))
-    for ch in range(l1 + 1, l1 + l5):
-        hosted.append(host_channel(ch, 1, rng))
+        hosted.append(host_channel(ch, 0, rng, rng.integers(0, 2, 1023), base))
+        base += 32
+    l5_codes = [(base + 320 * k, rng.integers(0, 2, 10230)) for k in range(L5_STORED)]
+    base += 320 * L5_STORED
+    for k, ch in enumerate(range(l1 + 1, l1 + l5)):
+        hosted.append(host_channel(ch, 1, rng, *reversed(l5_codes[k % L5_STORED])))
     late = host_channel(l1 - 1, 0, rng, rng.integers(0, 2, 1023), base)
     every = table + hosted + [late]
     for channel in every:
@@ -179,12 +188,16 @@ def full_load(args, params):
     script.write("RING_SIZE_CORR", ring_log2)
     script.write("RING_CTRL_CORR", 1)
     script.op(f"RING CORR {ring_base:08x} {64 << ring_log2:x}")
+    written = set()
     for channel in every:
         shadow(script, channel)
-        ch = channel["ch"]
-        if channel["code"]["use_mem"] and channel is not late:
-            cmem_block(script, channel["code"]["mem_base"], track.memory_words(channel["chips"]))
+        base = channel["code"]["mem_base"]
+        if channel["code"]["use_mem"] and channel is not late and base not in written:
+            cmem_block(script, base, track.memory_words(channel["chips"]))
+            written.add(base)
     cmem_block(script, late["code"]["mem_base"], [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+    script.write("CMEM_ADDR", late["code"]["mem_base"])
+    script.op(f"WTB {script.r['CMEM_DATA'].addr:04x} 00000000 {OKAY} 0  # CMEM_DATA")
 
     # Starts: the signal channels from the table, the others a little ahead of SC
     script.op("WAIT 200")
@@ -193,19 +206,21 @@ def full_load(args, params):
     script.op("SAMPLES samples.txt")
     start_table(script, table, "starts.txt")
     script.op("TAB starts.txt 200000")
-    for channel in hosted:
+    for k, channel in enumerate(hosted):
         ch = channel["ch"]
-        script.op(f"WSC {script.r[f'CH_START_LO_{ch}'].addr:04x} {script.r[f'CH_START_HI_{ch}'].addr:04x} 8000")
+        ahead = 8000 + (k * MS // len(hosted) if args.spread else 0)
+        script.op(f"WSC {script.r[f'CH_START_LO_{ch}'].addr:04x} {script.r[f'CH_START_HI_{ch}'].addr:04x} {ahead}")
         script.write(f"CH_CMD_{ch}", START_CMD)
 
     # Once all run, rewrite the late channel's stored code back to back, then start it
-    script.op(f"WAITF {track.START_AFTER + MS + 2000} {args.div * 4 * MS}")
+    script.op(f"WAITF {track.START_AFTER + MS * (2 if args.spread else 1) + 2000} {args.div * 4 * MS}")
     for channel in table + hosted:
         script.read(f"CH_STATE_{channel['ch']}", 0x2 | (channel["gen"] << 4), 0xF3)
     words = track.memory_words(late["chips"])
     for round_index in range(CMEM_ROUNDS):
         last = round_index == CMEM_ROUNDS - 1
-        cmem_block(script, late["code"]["mem_base"], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+        cmem_block(script, late["code"]["mem_base"], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)],
+                   timed=True)
     ch = late["ch"]
     script.op(f"WSC {script.r[f'CH_START_LO_{ch}'].addr:04x} {script.r[f'CH_START_HI_{ch}'].addr:04x} 8000")
     script.write(f"CH_CMD_{ch}", START_CMD)
@@ -235,6 +250,7 @@ def main():
     parser.add_argument("--l5", type=int, default=1)
     parser.add_argument("--EN_L5", type=int, default=1)
     parser.add_argument("--EN_MPMON", type=int, default=1)
+    parser.add_argument("--spread", action="store_true", help="spread the host starts over a millisecond")
     args = parser.parse_args()
     params = dict(NUM_LANES=args.lanes, NUM_L1_CH=args.l1, NUM_L5_CH=args.l5, EN_L5=args.EN_L5,
                   EN_MPMON=args.EN_MPMON, CODE_CHIPS=1023, JOB_DEPTH=8)
@@ -283,6 +299,8 @@ def main():
         cmem_block(script, CMEM_L1_BASE[0], track.memory_words(channels[0]["chips"]))
         cmem_block(script, CMEM_L5_BASE, track.memory_words(channels[1]["chips"]))
         cmem_block(script, CMEM_L1_BASE[1], [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+        script.write("CMEM_ADDR", CMEM_L1_BASE[1])
+        script.op(f"WTB {script.r['CMEM_DATA'].addr:04x} 00000000 {OKAY} 0  # CMEM_DATA")
 
     script.op("WAIT 200")
     script.op("TRACE 3")
@@ -302,7 +320,8 @@ def main():
         words = track.memory_words(late[0]["chips"])
         for round_index in range(CMEM_ROUNDS):
             last = round_index == CMEM_ROUNDS - 1
-            cmem_block(script, CMEM_L1_BASE[1], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)])
+            cmem_block(script, CMEM_L1_BASE[1], words if last else [int(w) for w in rng.integers(0, 2 ** 32, 32)],
+                       timed=True)
         start_table(script, late, "starts_late.txt")
         script.op("TAB starts_late.txt 1000")
 
