@@ -336,7 +336,13 @@ Unit harnesses             detection trials, crossing rate on RTL cells, interfe
 
 The acquisition tests take about 2.6 million core cycles each, because a
 20 ms capture at the fastest sample clock costs 2.5 million, so each runs for
-three to four minutes on a loaded machine rather than one.
+three to four minutes on a loaded machine rather than one. The tracking tests
+at 8 lanes take about 80 CPU seconds of simulation each. The top_full tests
+share one testbench build per build variant, which took 129 s of wall time at
+two compile jobs and about 150 CPU seconds. Run one at a time on a shared
+machine, top_full_search took 134 s, top_full_search_l1only 99 s,
+top_full_spread 123 s and top_full_spread_l1only 75 s, generator, simulation
+and check included.
 
 Open cases
 ----------
