@@ -544,6 +544,20 @@ program ``MEAS_NEXT`` ahead of SC before it sets ``MEAS_EN``, because every
 epoch that SC has already passed is counted as skipped while the block steps
 through them, one every two cycles.
 
+The tracking scheduler refuses a pair when its band's pair ring is full
+(``STATUS.TRK_OVERRUN_L1`` or ``STATUS.TRK_OVERRUN_L5``). If the refused pair
+is the epoch pair, the channels of that band have no state at the epoch, and
+the epoch is abandoned. gnl_trk still waits until the other band's pass has
+written its records, and then raises ``i_meas_done`` together with
+``i_meas_abandon``. The time base drops the records that the epoch left in the
+latch buffer, counts the epoch in ``MEAS_SKIPPED``, sets
+``STATUS.MEAS_SKIP`` and arms the next epoch as usual. ``STATUS.MEAS_REC`` is
+not set and nothing is written to the ring, so the ring only ever holds whole
+epochs. As an example, when the L5 ring is full as the L5 pair at
+SC = 20 x ``MEAS_NEXT`` lands, the L1 channels still write their records for
+that epoch, the time base discards them, ``MEAS_SKIPPED`` goes up by one, and
+the following epoch is recorded for every enabled channel.
+
 Records and rings
 -----------------
 
@@ -724,6 +738,8 @@ time_handoff     Reservation at acceptance, HANDOFF and RESERVED refusals, a fal
 time_reset       Core reset with three beats of a burst sent, no handshake during reset,
                  a read and a write taken in the first cycle after reset
 time_meas        PPS edge and width, epoch arming, measurement records, and a skipped epoch
+time_abandon     An abandoned epoch after one record leaves the ring empty and counts as
+                 skipped, and the next epoch is recorded in full
 time_corr        Correlation records filtered by rec_corr, and drops on a full ring
 time_cancel      A START far ahead cancelled, and a hand-off start replaced by the
                  false-alarm disable. A done for the replaced start leaves the channel

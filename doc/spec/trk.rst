@@ -37,6 +37,7 @@ i_dump_ready           in
 i_meas_arm, i_meas_sc  in     Measurement epoch request
 o_meas_valid, o_meas   out    One measurement record (meas_t) per cycle, no stall
 o_meas_done            out    Pulse when every channel of the epoch has written
+o_meas_abandon         out    High with o_meas_done when the epoch was abandoned
 o_overrun[band]        out    Pulse when a pair was refused because its ring was full
 o_late_upd             out    Pulse when a loop update arrived after its epoch
 o_dump_drop            out    Pulse when a dump was lost because the FIFO was full
@@ -323,6 +324,25 @@ ms_count) and the channel's gen. A channel disabled in that service still
 writes. o_meas_done pulses once both bands' passes for the epoch have written
 (L1 only with EN_L5 = 0). Dropping i_meas_arm clears the epoch.
 
+When a band's ring is full as its epoch pair lands, the pair is refused like
+any other (see Scheduler), no channel of that band writes, and the epoch is
+abandoned. We count that band as finished for the epoch, so o_meas_done still
+pulses once the other band's pass has written, and o_meas_abandon is high in
+the same cycle. The other band's records have then already gone out on
+o_meas_valid, and gnl_time drops them together with the epoch, so a partial
+epoch never reaches the measurement ring. No record of the epoch follows
+o_meas_done. For example, with four L1 and four L5 channels enabled, let the
+four L5 pairs before the epoch pair land with it in five consecutive cycles.
+The first of their passes cannot end before the fifth pair lands, so the
+epoch pair finds the ring full. The four L1 channels still write, and
+o_meas_done comes with o_meas_abandon. The next epoch then ends normally with
+a record from each of the eight channels.
+
+Once both epoch pairs have landed, accepted or refused, o_meas_done follows
+within (2 x RING_DEPTH + 1) x (NUM_CH + 12) + 16 cycles. That covers a full
+queue of passes ahead of the last epoch pass, each with every channel and one
+wait for the pipeline, and a concurrent assertion checks it.
+
 Reset
 -----
 
@@ -385,6 +405,8 @@ trk_sched8          Four L1 and four L5 channels, jittered pairs at the fastest 
 trk_full_load       48 L1 and 24 L5 channels at the product rate, no overrun
 trk_overrun         Eight L5 pairs in eight cycles, the overrun is flagged and L1 is
                     unaffected
+trk_meas_refused    The L5 ring is full when an epoch pair lands, the epoch ends
+                    abandoned, and the next epoch ends normally with every record
 trk_dump_drop       Dump port held off, the FIFO keeps NUM_CH dumps and the rest are
                     dropped and counted
 trk_nompmon         EN_MPMON = 0, the four monitor taps stay zero

@@ -2,7 +2,8 @@
 // end with every popped sample. We arm one epoch at a time in gnl_trk, collect
 // the channels' latched state in a buffer, and hand the buffer to the record
 // master only after gnl_trk reports the epoch complete. An epoch that comes up
-// while the buffer still holds the previous one is skipped and counted.
+// while the buffer still holds the previous one is skipped and counted, and so
+// is an epoch that gnl_trk abandons, whose records are dropped from the buffer.
 module gnl_time_base
   import gnl_pkg::*;
   import gnl_reg_pkg::*;
@@ -35,6 +36,7 @@ module gnl_time_base
     input  logic             i_meas_valid,
     input  meas_t            i_meas,
     input  logic             i_meas_done,
+    input  logic             i_meas_abandon,
     output logic             o_mrec_valid,
     output meas_t            o_mrec,
     output logic  [SC_W-1:0] o_mrec_sc,
@@ -236,6 +238,9 @@ module gnl_time_base
   logic [SC_W-1:0] sc_lead_r;
   logic            meas_en_r;
   logic            too_late;
+  logic            abandon;
+  logic [     1:0] skip_count;
+  logic [    32:0] skipped_sum;
   logic            advance;
   logic            arm;
   logic            enabled;
@@ -244,6 +249,11 @@ module gnl_time_base
   assign too_late = enabled && !next_stale_r && (next_sc_r <= sc_lead_r);
   assign arm = (mstate_r == M_IDLE) && enabled && !next_stale_r && !too_late;
   assign advance = arm || too_late;
+  assign abandon = (mstate_r == M_ARMED) && i_meas_done && i_meas_abandon;
+
+  // A late epoch and an abandoned one can be counted in the same cycle
+  assign skip_count = 2'(too_late) + 2'(abandon);
+  assign skipped_sum = {1'b0, meas_skipped_r} + 33'(skip_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,14 +275,14 @@ module gnl_time_base
       meas_en_r <= i_meas_en;
       if (arm) o_meas_arm <= 1'b1;
       else if (i_meas_done) o_meas_arm <= 1'b0;
-      o_evt_meas_skip <= too_late;
+      o_evt_meas_skip <= too_late || abandon;
 
       if (arm) o_meas_sc <= next_sc_r;
 
       if (i_meas_en && !meas_en_r) begin
         meas_skipped_r <= '0;
-      end else if (too_late && meas_skipped_r != '1) begin
-        meas_skipped_r <= meas_skipped_r + 32'd1;
+      end else begin
+        meas_skipped_r <= skipped_sum[32] ? '1 : skipped_sum[31:0];
       end
 
       if (write_ok && offset == REG_MEAS_NEXT_HI[7:0]) begin
@@ -342,7 +352,8 @@ module gnl_time_base
         end
         M_ARMED: begin
           o_mrec_sc <= o_meas_sc;
-          if (i_meas_done) mstate_r <= M_DRAIN;
+          if (abandon) mstate_r <= M_IDLE;
+          else if (i_meas_done) mstate_r <= M_DRAIN;
         end
         M_DRAIN: begin
           if (drain_done) begin
@@ -366,6 +377,10 @@ module gnl_time_base
       o_mrec
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_done |-> mstate_r == M_ARMED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_abandon |-> i_meas_done);
+  // An abandoned epoch never reaches the record master
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   abandon |=> mstate_r == M_IDLE && !o_mrec_valid);
 `endif
 
 endmodule

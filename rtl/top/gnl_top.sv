@@ -423,6 +423,7 @@ module gnl_top
   logic                  meas_valid;
   meas_t                 meas;
   logic                  meas_done;
+  logic                  meas_abandon;
   logic [NUM_BANDS-1:0]  trk_overrun;
   logic                  trk_late_upd;
   logic                  trk_dump_drop;
@@ -462,6 +463,7 @@ module gnl_top
     .o_meas_valid    (meas_valid),
     .o_meas          (meas),
     .o_meas_done     (meas_done),
+    .o_meas_abandon  (meas_abandon),
     .o_overrun       (trk_overrun),
     .o_late_upd      (trk_late_upd),
     .o_dump_drop     (trk_dump_drop),
@@ -618,6 +620,7 @@ module gnl_top
     .i_meas_valid    (meas_valid),
     .i_meas          (meas),
     .i_meas_done     (meas_done),
+    .i_meas_abandon  (meas_abandon),
     .i_trk_overrun   (trk_overrun),
     .i_trk_late_upd  (trk_late_upd),
     .i_trk_dump_drop (trk_dump_drop),

@@ -40,6 +40,7 @@ module gnl_trk
     output logic                      o_meas_valid,
     output meas_t                     o_meas,
     output logic                      o_meas_done,
+    output logic                      o_meas_abandon,
     output logic      [NUM_BANDS-1:0] o_overrun,
     output logic                      o_late_upd,
     output logic                      o_dump_drop,
@@ -75,6 +76,7 @@ module gnl_trk
   logic [AW-1:0] iss_ch_2_r;
   logic meas_empty_valid;
   logic meas_empty_band;
+  logic [NUM_BANDS-1:0] meas_refused;
   logic retire_valid;
   logic [AW-1:0] retire_ch;
 
@@ -117,6 +119,7 @@ module gnl_trk
       .o_iss_meas_last   (iss_meas_last),
       .o_meas_empty_valid(meas_empty_valid),
       .o_meas_empty_band (meas_empty_band),
+      .o_meas_refused    (meas_refused),
       .o_overrun         (o_overrun)
   );
 
@@ -412,13 +415,15 @@ module gnl_trk
 
   assign dump_drop_owed = dump_drop && !dump_partial_r;
 
-  // Measurement epoch completion
+  // Measurement epoch completion. A band whose epoch pair was refused counts
+  // as finished, so the epoch still ends, and is then reported as abandoned.
   logic [NUM_BANDS-1:0] meas_band_r;
   logic [NUM_BANDS-1:0] meas_band_set;
+  logic meas_refused_r;
   logic meas_all;
 
   always_comb begin
-    meas_band_set = '0;
+    meas_band_set = meas_refused;
     if (meas_last_valid) meas_band_set[meas_last_band] = 1'b1;
     if (meas_empty_valid) meas_band_set[meas_empty_band] = 1'b1;
   end
@@ -427,12 +432,20 @@ module gnl_trk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      meas_band_r <= '0;
-      o_meas_done <= 1'b0;
+      meas_band_r    <= '0;
+      meas_refused_r <= 1'b0;
+      o_meas_done    <= 1'b0;
+      o_meas_abandon <= 1'b0;
     end else begin
-      o_meas_done <= meas_all;
-      if (!i_meas_arm || meas_all) meas_band_r <= '0;
-      else meas_band_r <= meas_band_r | meas_band_set;
+      o_meas_done    <= meas_all;
+      o_meas_abandon <= meas_all && meas_refused_r;
+      if (!i_meas_arm || meas_all) begin
+        meas_band_r    <= '0;
+        meas_refused_r <= 1'b0;
+      end else begin
+        meas_band_r    <= meas_band_r | meas_band_set;
+        meas_refused_r <= meas_refused_r || (meas_refused != '0);
+      end
     end
   end
 
@@ -482,6 +495,31 @@ module gnl_trk
     upd_store |-> !(iss_valid && iss_ch == upd_ch));
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ev_valid && ev_cmt_done && cmt_now));
+
+  // An armed epoch ends once its pairs have landed, accepted or refused. The
+  // bound covers a full queue of passes ahead of the last epoch pass, each
+  // with every channel and one pipeline stall.
+  localparam int unsigned MEAS_END_BOUND = (2 * RING_DEPTH + 1) * (NUM_CH + 12) + 16;
+  logic [NUM_BANDS-1:0] epoch_landed_r;
+  logic epoch_landed_all;
+  int unsigned epoch_wait_r;
+
+  assign epoch_landed_all = epoch_landed_r[BAND_L1] && (epoch_landed_r[BAND_L5] || !EN_L5);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_meas_arm || meas_all) begin
+      epoch_landed_r <= '0;
+      epoch_wait_r   <= 0;
+    end else begin
+      epoch_landed_r <= epoch_landed_r | u_sched.land_meas;
+      if (epoch_landed_all) epoch_wait_r <= epoch_wait_r + 1;
+    end
+  end
+
+  a_epoch_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_wait_r < MEAS_END_BOUND);
+  a_abandon_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meas_abandon |-> o_meas_done);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module gnl_trk_sched
     output logic                  o_iss_meas_last,
     output logic                  o_meas_empty_valid,
     output logic                  o_meas_empty_band,
+    output logic  [NUM_BANDS-1:0] o_meas_refused,
     output logic  [NUM_BANDS-1:0] o_overrun
 );
 
@@ -49,6 +50,7 @@ module gnl_trk_sched
   logic [QAW:0] queue_count_r;
   logic [NUM_BANDS-1:0][PAIR_CNT_W-1:0] band_count_r;
   logic [NUM_BANDS-1:0] overrun_r;
+  logic [NUM_BANDS-1:0] meas_refused_r;
 
   logic pass_active_r;
   pass_t pass_r;
@@ -57,6 +59,7 @@ module gnl_trk_sched
 
   logic [NUM_BANDS-1:0] land;
   logic [NUM_BANDS-1:0] accept;
+  logic [NUM_BANDS-1:0] land_meas;
   pass_t [NUM_BANDS-1:0] landing;
   logic [1:0] push_count;
   logic load;
@@ -85,7 +88,8 @@ module gnl_trk_sched
   end
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_accept
-    assign accept[b] = land[b] && (band_count_r[b] != PAIR_CNT_W'(RING_DEPTH));
+    assign accept[b]    = land[b] && (band_count_r[b] != PAIR_CNT_W'(RING_DEPTH));
+    assign land_meas[b] = land[b] && landing[b].meas;
   end
 
   assign push_count = 2'(accept[BAND_L1]) + 2'(accept[BAND_L5]);
@@ -113,16 +117,18 @@ module gnl_trk_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r      <= '0;
-      rd_ptr_r      <= '0;
-      queue_count_r <= '0;
-      band_count_r  <= '0;
-      overrun_r     <= '0;
-      pass_active_r <= 1'b0;
-      mask_r        <= '0;
-      inflight_r    <= '0;
+      wr_ptr_r       <= '0;
+      rd_ptr_r       <= '0;
+      queue_count_r  <= '0;
+      band_count_r   <= '0;
+      overrun_r      <= '0;
+      meas_refused_r <= '0;
+      pass_active_r  <= 1'b0;
+      mask_r         <= '0;
+      inflight_r     <= '0;
     end else begin
       overrun_r <= land & ~accept;
+      meas_refused_r <= land_meas & ~accept;
 
       // Queue in arrival order, L1 ahead of L5 in a tie
       if (accept[BAND_L1]) begin
@@ -164,6 +170,7 @@ module gnl_trk_sched
   assign o_iss_meas_last    = pick_valid && pass_r.meas && (mask_left == '0);
   assign o_meas_empty_valid = pass_active_r && (mask_r == '0) && pass_r.meas;
   assign o_meas_empty_band  = pass_r.band;
+  assign o_meas_refused     = meas_refused_r;
   assign o_overrun          = overrun_r;
 
 `ifndef SYNTHESIS
@@ -180,6 +187,8 @@ module gnl_trk_sched
   a_overrun_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (land[0] && !accept[0]) |=> o_overrun[0]);
+  a_refused_is_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_meas_refused & ~o_overrun) == '0);
 `endif
 
 endmodule
