@@ -90,6 +90,7 @@ module tb_time;
   logic                            meas_valid;
   meas_t                           meas;
   logic                            meas_done;
+  logic                            meas_abandon;
   logic                            lcfg_we;
   logic [CH_W-1:0]                 lcfg_ch;
   loop_cfg_t                       lcfg;
@@ -197,6 +198,7 @@ module tb_time;
     .i_meas_valid    (meas_valid),
     .i_meas          (meas),
     .i_meas_done     (meas_done),
+    .i_meas_abandon  (meas_abandon),
     .i_trk_overrun   (2'b00),
     .i_trk_late_upd  (1'b0),
     .i_trk_dump_drop (1'b0),
@@ -682,6 +684,7 @@ module tb_time;
     meas_valid = 0;
     meas = '0;
     meas_done = 0;
+    meas_abandon = 0;
     fe_evt = '0;
     fe_status = '0;
     imit_status = '0;
@@ -704,6 +707,7 @@ module tb_time;
       "handoff": test_handoff();
       "reset": test_reset();
       "meas": test_meas();
+      "abandon": test_abandon();
       "corr": test_corr();
       "cancel": test_cancel();
       "reserved": test_reserved();

@@ -883,6 +883,87 @@ task automatic test_meas();
   rd_check(ring_reg(RING_MEAS, RING_WP), 3, "an empty epoch writes nothing");
 endtask
 
+// An abandoned epoch leaves nothing in the ring, counts as skipped, and the
+// next epoch is recorded in full
+task automatic test_abandon();
+  logic  [31:0] value;
+  logic  [63:0] pair;
+  logic  [63:0] epoch;
+  meas_t        m[2];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_MEAS, 32'h0008_0000, 4);
+  wr(REG_TIMEBASE, 32'(1) << TIMEBASE_REARM_BIT);
+  pair = sc / 20 + 100;
+  epoch = pair * 20;
+  wr(REG_MEAS_PERIOD, 200);
+  wr(REG_MEAS_NEXT_LO, pair[31:0]);
+  wr(REG_MEAS_NEXT_HI, pair[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_MEAS_EN_BIT);
+  wait_for(meas_arm, 100, "epoch armed");
+  for (int k = 0; k < 2; k++) begin
+    m[k] = '0;
+    m[k].ch = CH_W'(3 * k + 2);
+    m[k].gen = GEN_W'(k + 9);
+    m[k].band = k[0];
+    m[k].code_chip = CHIP_W'(40 * k + 11);
+    m[k].code_frac = 32'h5000_0000 + 32'(k);
+    m[k].carr_phase = 32'h0777_0000 + 32'(k);
+    m[k].carr_cycles = 32'd5 + 32'(k);
+    m[k].carr_rate = 32'hFFFF_F000 + 32'(k);
+    m[k].code_rate = 32'h4000_1000 + 32'(k);
+    m[k].ms_count = 32'd300 + 32'(k);
+  end
+
+  // L1 writes its record, then the epoch ends abandoned
+  while (sc < epoch + 2) tick(1);
+  @(negedge clk);
+  meas = m[0];
+  meas_valid = 1'b1;
+  @(negedge clk);
+  meas_valid = 1'b0;
+  rd(REG_MEAS_STATUS, value);
+  check(value[MEAS_STATUS_COUNT_LSB+:MEAS_STATUS_COUNT_W] == 1, "one record latched");
+  @(negedge clk);
+  meas_done = 1'b1;
+  meas_abandon = 1'b1;
+  @(negedge clk);
+  meas_done = 1'b0;
+  meas_abandon = 1'b0;
+  tick(200);
+  rd_check(ring_reg(RING_MEAS, RING_WP), 0, "an abandoned epoch writes nothing");
+  rd(REG_MEAS_SKIPPED, value);
+  check(value == 1, $sformatf("abandoned epoch counted as skipped, read %0d", value));
+  rd(REG_STATUS, value);
+  check(value[ST_MEAS_SKIP], "skip status");
+  check(!value[ST_MEAS_REC], "no measurement status");
+  check(meas_arm && meas_sc == epoch + 4000, "next epoch armed");
+  rd(REG_MEAS_STATUS, value);
+  check(value[MEAS_STATUS_COUNT_LSB+:MEAS_STATUS_COUNT_W] == 0, "latch buffer emptied");
+
+  // The next epoch completes with both records
+  while (sc < epoch + 4000 + 2) tick(1);
+  for (int k = 0; k < 2; k++) begin
+    @(negedge clk);
+    meas = m[k];
+    meas_valid = 1'b1;
+    @(negedge clk);
+    meas_valid = 1'b0;
+  end
+  @(negedge clk);
+  meas_done = 1'b1;
+  @(negedge clk);
+  meas_done = 1'b0;
+  tick(200);
+  rd_check(ring_reg(RING_MEAS, RING_WP), 2, "two measurement records");
+  for (int k = 0; k < 2; k++) begin
+    expect_meas(bytes, m[k], epoch + 4000);
+    check_record(32'h0008_0000 + 32'(64 * k), bytes, $sformatf("measurement record %0d", k));
+  end
+  rd(REG_MEAS_SKIPPED, value);
+  check(value == 1, $sformatf("no further epoch skipped, read %0d", value));
+endtask
+
 task automatic test_corr();
   logic [31:0] value;
   corr_t c[4];

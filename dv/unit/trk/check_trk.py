@@ -12,7 +12,7 @@ import trk_model as tm
 
 def parse(path):
     dumps, meas, events = {}, [], {"DONE": [], "DONE_GEN": {}, "LATE": 0, "DROP": 0, "OVERRUN": 0,
-                                   "MEASDONE": 0}
+                                   "MEASDONE": 0, "ABANDONED": []}
     with open(path) as f:
         for line in f:
             w = line.split()
@@ -33,6 +33,8 @@ def parse(path):
                 events["DONE_GEN"].setdefault(int(w[1]), []).append(int(w[3]))
             elif w[0] in ("LATE", "DROP", "OVERRUN", "MEASDONE"):
                 events[w[0]] += 1
+                if w[0] == "MEASDONE":
+                    events["ABANDONED"].append(int(w[2]))
     return dumps, meas, events
 
 
@@ -68,6 +70,8 @@ def main():
         errors.append(f"overruns {events['OVERRUN']}, expected {e['overrun']}")
     if events["MEASDONE"] != e["measdone"]:
         errors.append(f"measurement done pulses {events['MEASDONE']}, expected {e['measdone']}")
+    elif events["ABANDONED"] != e["abandoned"]:
+        errors.append(f"abandon flags of the epochs {events['ABANDONED']}, expected {e['abandoned']}")
     for ch, n in ([] if skip is not None else exp["done"].items()):
         got = events["DONE"].count(int(ch))
         if got != n:
@@ -183,7 +187,21 @@ def extra_cancel(exp, dumps, meas):
     return errs
 
 
-EXTRA = {"split": extra_split, "el_smooth": extra_el, "stale_upd": extra_stale, "cancel": extra_cancel}
+def extra_meas_refused(exp, dumps, meas):
+    """Rules of the spec that hold whatever the model says."""
+    errs = []
+    if exp["expect"]["abandoned"] != [1, 0]:
+        errs.append(f"the model expects abandon flags {exp['expect']['abandoned']}, the rule is 1 then 0")
+    for ch, want in exp["dumps"].items():
+        band = want[0]["band"] if want else None
+        count = sum(1 for m in exp["meas"] if m["ch"] == int(ch))
+        # L1 writes at both epochs, L5 only at the second
+        if count != (2 if band == 0 else 1):
+            errs.append(f"ch {ch}: the model expects {count} measurement records")
+    return errs
+
+
+EXTRA = {"split": extra_split, "meas_refused": extra_meas_refused, "el_smooth": extra_el, "stale_upd": extra_stale, "cancel": extra_cancel}
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -196,7 +196,10 @@ def run(args):
         last[0] = cyc
         arrivals.append((cyc, 0, n))
     burst = getattr(args, "burst", None)
-    if burst:
+    refused = getattr(args, "refuse", set())
+    if refused:
+        sc.expect["overrun"] = len(refused)
+    elif burst:
         sc.expect["overrun_min"] = 1
     for m in range(n_l5_pairs):
         cyc = base + (m + 1) * l5_period + (rng.randint(0, args.jitter) if args.jitter else 0)
@@ -286,10 +289,19 @@ def run(args):
     for cyc, kind, fields, apply in traffic:
         events.append((cyc, 0, ("HOST", kind, fields, apply)))
     events.sort(key=lambda e: (e[0], e[1]))
-    meas_sc = args.meas_sc
-    if meas_sc is not None:
-        sc.add(10, "MEAS", [1, meas_sc])
-        sc.expect["measdone"] = 1
+    # Measurement epochs, each armed once the one before has ended. An epoch
+    # whose pair a band refuses ends abandoned.
+    if args.meas_sc is None:
+        epochs = []
+    elif isinstance(args.meas_sc, list):
+        epochs = args.meas_sc
+    else:
+        epochs = [args.meas_sc]
+    for k, epoch in enumerate(epochs):
+        arm_cycle = 10 if k == 0 else pair_cycle(0, epochs[k - 1] // 20) + 600
+        sc.add(arm_cycle, "MEAS", [1, epoch])
+    sc.expect["measdone"] = len(epochs)
+    sc.expect["abandoned"] = [int((0, e // 20) in refused or (1, e // 4) in refused) for e in epochs]
     reset_done = False
     for cyc, _, ev in events:
         if reset_window and not reset_done and cyc >= reset_window[0]:
@@ -307,9 +319,11 @@ def run(args):
             pair, bits = bands[band].pair(n)
             psc = n * (20 if band == 0 else 4)
             sc.add(cyc, "L1" if band == 0 else "L5", [bits, psc])
+            if (band, n) in refused:
+                continue
             for m in models.values():
                 if m.band == band:
-                    m.service(pair, psc, meas_sc)
+                    m.service(pair, psc, psc if psc in epochs else None)
         else:
             _, kind, fields, apply = ev
             sc.add(cyc, kind, fields)

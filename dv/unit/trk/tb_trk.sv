@@ -39,6 +39,7 @@ module tb_trk;
   logic                      meas_valid;
   meas_t                     meas;
   logic                      meas_done;
+  logic                      meas_abandon;
   logic      [NUM_BANDS-1:0] overrun;
   logic                      late_upd;
   logic                      dump_drop;
@@ -78,6 +79,7 @@ module tb_trk;
       .o_meas_valid    (meas_valid),
       .o_meas          (meas),
       .o_meas_done     (meas_done),
+      .o_meas_abandon  (meas_abandon),
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
@@ -240,6 +242,7 @@ module tb_trk;
 
       l1_pair_valid <= 1'b0;
       l5_pair_valid <= 1'b0;
+      if (meas_done) meas_arm <= 1'b0;
       while (events.size() != 0 && events[0].cycle == cycle) begin
         apply(events.pop_front());
       end
@@ -305,7 +308,7 @@ module tb_trk;
                 meas.band, meas.code_chip, meas.code_frac, meas.carr_phase, meas.carr_cycles,
                 meas.carr_rate, meas.code_rate, meas.ms_count);
       end
-      if (meas_done) $fwrite(out_fd, "MEASDONE %0d\n", cycle);
+      if (meas_done) $fwrite(out_fd, "MEASDONE %0d %0d\n", cycle, meas_abandon);
       if (cmt_done_valid) $fwrite(out_fd, "DONE %0d %0d %0d\n", cmt_done_ch, cycle, cmt_done_gen);
       if (overrun != '0) $fwrite(out_fd, "OVERRUN %0d %0d\n", overrun, cycle);
       if (late_upd) $fwrite(out_fd, "LATE %0d\n", cycle);

@@ -69,6 +69,22 @@ def configure(args):
         args.random_phase = True
         args.burst = (2500, 8)
         args.skip_band = 1
+    elif s == "meas_refused":
+        # The four L5 pairs before the epoch pair land with it in five cycles.
+        # The ring is empty before them and their first pass needs a load cycle
+        # and four issues, so the ring is still full when the epoch pair lands.
+        # That epoch is abandoned, and the next one completes on every channel.
+        args.l1 = 4
+        args.l5 = 4
+        args.ms = 0.6
+        args.code_len = 127
+        args.l5_code_len = 255
+        args.random_phase = True
+        args.noise = 2.0
+        args.amp = 1.0
+        args.meas_sc = [20 * 700, 20 * 760]
+        args.burst = (5 * 700 - 4, 5)
+        args.refuse = {(1, 5 * 700)}
     elif s == "drop":
         args.code_len = 31
         args.ms = 1.2
