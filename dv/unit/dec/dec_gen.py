@@ -16,6 +16,12 @@ SCENARIOS = {
                     rq=[[5, 5160, 0, 0], [3, 6000, 0, 0], [7, 5160, 0, 0]]),
     "freeze": dict(samples=100000, cap=[-1, -1], restart=-1,
                    rq=[[6, 5160, 1, 40], [4, 5160, 1, 0], [0, 65535, 0, 0]]),
+    # A restart with a sample in the next cycle aborts the first capture, and a
+    # core reset lands while the second is writing. The first sample after the
+    # reset comes with a capture start, which must wait for SC 40,920.
+    "reset": dict(samples=1070000, cap=[0, 60001], restart=50000, tight=1,
+                  reset=200000, reset_capture=1,
+                  rq=[[5, 5160, 0, 0], [3, 6000, 0, 0], [7, 5160, 0, 0]]),
 }
 
 
@@ -48,7 +54,8 @@ def main():
         for k in range(TABLE):
             out.write(f"{gap[k]} {l1i[k]} {l1q[k]} {l1b[k]} {l5i[k]} {l5q[k]} {l5b[k]}\n")
     with open("dec_ctl.txt", "w") as out:
-        out.write(f"{sc['samples']} {sc['cap'][0]} {sc['restart']} {sc['cap'][1]}\n")
+        out.write(f"{sc['samples']} {sc['cap'][0]} {sc['restart']} {sc['cap'][1]} "
+                  f"{sc.get('reset', -1)} {sc.get('tight', 0)} {sc.get('reset_capture', 0)}\n")
         for rq in sc["rq"]:
             out.write(" ".join(str(v) for v in rq) + "\n")
     with open("dec_scenario.json", "w") as out:

@@ -6,6 +6,7 @@ module tb_dec #(
 
   localparam int unsigned PAIR_LAT = 3;
   localparam int unsigned MAX_TABLE = 65536;
+  localparam int unsigned RESET_CYCLES = 4;
 
   logic                          clk = 1'b0;
   logic                          rst_n = 1'b0;
@@ -76,6 +77,10 @@ module tb_dec #(
   longint num_samples;
   longint cap_at[2];
   longint restart_at;
+  longint reset_at;
+  int restart_tight;
+  int reset_capture;
+  longint seg_base = 0;
   longint in_cycle[];
   longint cycle = 0;
   int errors = 0;
@@ -116,7 +121,18 @@ module tb_dec #(
     $fclose(fd);
     fd = $fopen("dec_ctl.txt", "r");
     if (fd == 0) $fatal(1, "dec_ctl.txt missing");
-    void'($fscanf(fd, "%d %d %d %d", num_samples, cap_at[0], restart_at, cap_at[1]));
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            num_samples,
+            cap_at[0],
+            restart_at,
+            cap_at[1],
+            reset_at,
+            restart_tight,
+            reset_capture
+        ) != 7)
+      $fatal(1, "short control line");
     cfg = '0;
     for (int s = 0; s < 3; s++) begin
       rq_cfg_t rq;
@@ -140,8 +156,8 @@ module tb_dec #(
     if (rst_n && l1_pair_valid) begin
       if (l1_pair_sc != SC_W'(l1_pairs * L1_PAIR_SAMPLES))
         fail($sformatf("L1 pair sc %0d", l1_pair_sc));
-      else if (cycle - in_cycle[l1_pair_sc+L1_PAIR_SAMPLES-1] != PAIR_LAT)
-        fail($sformatf("L1 pair latency %0d", cycle - in_cycle[l1_pair_sc+L1_PAIR_SAMPLES-1]));
+      else if (cycle - in_cycle[seg_base+l1_pair_sc+L1_PAIR_SAMPLES-1] != PAIR_LAT)
+        fail($sformatf("L1 pair latency %0d", cycle - in_cycle[seg_base+l1_pair_sc+L1_PAIR_SAMPLES-1]));
       $fdisplay(l1_fd, "%0d %0d", l1_pair_sc, l1_pair);
       l1_pairs++;
     end
@@ -149,8 +165,8 @@ module tb_dec #(
       if (!EN_L5) fail("L5 pair in an L1-only build");
       if (l5_pair_sc != SC_W'(l5_pairs * L5_PAIR_SAMPLES))
         fail($sformatf("L5 pair sc %0d", l5_pair_sc));
-      else if (cycle - in_cycle[l5_pair_sc+L5_PAIR_SAMPLES-1] != PAIR_LAT)
-        fail($sformatf("L5 pair latency %0d", cycle - in_cycle[l5_pair_sc+L5_PAIR_SAMPLES-1]));
+      else if (cycle - in_cycle[seg_base+l5_pair_sc+L5_PAIR_SAMPLES-1] != PAIR_LAT)
+        fail($sformatf("L5 pair latency %0d", cycle - in_cycle[seg_base+l5_pair_sc+L5_PAIR_SAMPLES-1]));
       $fdisplay(l5_fd, "%0d %0d", l5_pair_sc, l5_pair);
       l5_pairs++;
     end
@@ -208,7 +224,7 @@ module tb_dec #(
           cap_start <= 1'b1;
           @(posedge clk);
           cap_start <= 1'b0;
-          $fdisplay(ev_fd, "start %0d", s);
+          $fdisplay(ev_fd, "start %0d", s - seg_base);
           if (!cap_busy) begin
             @(posedge clk);
             if (!cap_busy) fail("busy did not rise after start");
@@ -217,12 +233,37 @@ module tb_dec #(
           writes = 0;
         end
       end
+
+      // Sample restart, optionally with the next sample in the first cycle after the pulse
       if (s == restart_at) begin
+        if (restart_tight != 0) @(posedge clk);
         restart <= 1'b1;
         @(posedge clk);
         restart <= 1'b0;
+        $fdisplay(ev_fd, "restart %0d", s - seg_base);
       end
-      repeat (gap_tab[k] - 1) @(posedge clk);
+
+      // Core reset in the cycle after the previous sample, then sample s (and
+      // optionally a capture start) in the first cycle out of reset
+      if (s == reset_at) begin
+        rst_n <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        seg_base = s;
+        l1_pairs = 0;
+        l5_pairs = 0;
+        next_addr = 0;
+        writes = 0;
+        $fdisplay(l1_fd, "reset");
+        $fdisplay(l5_fd, "reset");
+        $fdisplay(ev_fd, "reset %0d", s);
+        rst_n <= 1'b1;
+        if (reset_capture != 0) begin
+          cap_start <= 1'b1;
+          $fdisplay(ev_fd, "start 1");
+        end
+      end else if (!(s == restart_at && restart_tight != 0)) begin
+        repeat (gap_tab[k] - 1) @(posedge clk);
+      end
       in_valid <= 1'b1;
       l1.i     <= SMP_W'(l1i_tab[k]);
       l1.q     <= SMP_W'(l1q_tab[k]);
@@ -233,6 +274,7 @@ module tb_dec #(
       in_cycle[s] = cycle + 1;
       @(posedge clk);
       in_valid <= 1'b0;
+      if (s == reset_at) cap_start <= 1'b0;
     end
     repeat (20) @(posedge clk);
 
