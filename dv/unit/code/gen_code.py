@@ -24,6 +24,11 @@ CA_OCTAL = [0o1440, 0o1620, 0o1710, 0o1744, 0o1133, 0o1455, 0o1131, 0o1454, 0o16
 # Example XB advances used to build L5 tables
 L5_XB_ADVANCE = [266, 365]
 
+# Core reset in the middle of the load that starts at cycle 3,000
+LOAD_AT = 3000
+RESET_AT = 3300
+RESET_CYCLES = 2
+
 
 def taps_to_poly(taps):
     return sum(1 << (t - 1) for t in taps)
@@ -160,6 +165,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=100000)
+    parser.add_argument("--reset", action="store_true", help="core reset in the middle of a load")
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
@@ -176,10 +182,17 @@ def main():
     for word in range(40, 40 + 320):
         memory[word] = rng.getrandbits(32)
     late_memory = {word: rng.getrandbits(32) for word in range(2001, 2001 + 32)}
+    # Word 3000 is written only in the first cycle after the reset
+    for word in range(3001, 3000 + 32):
+        memory[word] = rng.getrandbits(32)
+    after_reset_word = (3000, rng.getrandbits(32))
+    reset_at = RESET_AT if args.reset else -1
+    if not args.reset:
+        memory[after_reset_word[0]] = after_reset_word[1]
 
     cfgs = [ca_cfg(1), ca_cfg(7), ca_cfg(19), ca_cfg(32), l5_cfg(266), l5_cfg(365),
             mem_cfg(5, 1023), mem_cfg(40, 10230), ca_cfg(24), mem_cfg(2001, 1023, inv=1),
-            mem_cfg(6, 40)]
+            mem_cfg(6, 40), mem_cfg(3000, 1023)]
     with open("cfg.hex", "w") as f:
         for cfg in cfgs:
             f.write(f"{pack_cfg(cfg):027x}\n")
@@ -190,6 +203,7 @@ def main():
 
     all_memory = dict(memory)
     all_memory.update(late_memory)
+    all_memory[after_reset_word[0]] = after_reset_word[1]
     seqs = [model_sequence(cfg, all_memory) for cfg in cfgs]
 
     # Chip traffic with configuration writes, host writes and one load
@@ -200,16 +214,39 @@ def main():
     wraps = [0] * len(cfgs)
     late_items = sorted(late_memory.items())
     lines = []
+    rewritten = set(range(NUM_CH))
     for cycle in range(args.cycles):
+        if 0 <= reset_at <= cycle < reset_at + RESET_CYCLES:
+            # Requests in flight are lost, the started flags clear and the
+            # configurations must be written again
+            lines.append("0 0 0 0 0 0 0 0 000 00000000 0 0 0 0 1\n")
+            started = [False] * NUM_CH
+            rewritten = set()
+            continue
+        first_after_reset = reset_at >= 0 and cycle == reset_at + RESET_CYCLES
         req = (0, 0, 0, 0)
         expect = (0, 0)
         ccfg = (0, 0, 0)
         free = [ch for ch in range(NUM_CH) if cycle - last_req[ch] >= 4]
-        if free and rng.random() < 0.85:
+        if len(rewritten) < NUM_CH:
+            waiting = [ch for ch in range(NUM_CH) if ch not in rewritten]
+            ch = next((c for c in waiting if c in free), waiting[0])
+            if ch in (0, 1, 2, 3, 6):
+                chan_cfg[ch] = rng.choice([0, 1, 8, 10])
+            ccfg = (1, ch, chan_cfg[ch])
+            rewritten.add(ch)
+        free = [ch for ch in free if ch in rewritten]
+        if first_after_reset:
+            # A request in the first cycle out of reset, without restart, on the
+            # channel configured in the same cycle
+            free = [ccfg[1]]
+        if free and (first_after_reset or rng.random() < 0.85):
             ch = rng.choice(free)
             advance = rng.choice([0, 1, 2, 2, 2, 2])
             restart = int(ch not in (4, 5, 7) and rng.random() < 0.002) if started[ch] else int(ch != 3)
-            if ch in (0, 1, 2, 3, 6) and rng.random() < 0.002:
+            if first_after_reset:
+                restart = 0
+            if ccfg[0] == 0 and ch in (0, 1, 2, 3, 6) and rng.random() < 0.002:
                 new = rng.choice([0, 1, 8, 10])
                 ccfg = (1, ch, new)
                 chan_cfg[ch] = new
@@ -230,10 +267,13 @@ def main():
         if 1000 <= cycle < 1000 + 2 * len(late_items) and cycle % 2 == 0:
             word, data = late_items[(cycle - 1000) // 2]
             cmem = (1, word, data)
-        load = (1, 9) if cycle == 3000 else (0, 0)
+        if first_after_reset:
+            cmem = (1, *after_reset_word)
+        # The load cut by the reset is asked for again in the first cycle after it
+        load = (1, 9) if cycle == LOAD_AT or first_after_reset else (0, 0)
         lines.append(f"{req[0]} {req[1]:x} {req[2]} {req[3]} {ccfg[0]} {ccfg[1]:x} {ccfg[2]:x} "
                      f"{cmem[0]} {cmem[1]:03x} {cmem[2]:08x} {load[0]} {load[1]:x} "
-                     f"{expect[0]} {expect[1]}\n")
+                     f"{expect[0]} {expect[1]} 0\n")
     # Every long code must wrap at least once, through the early A reset
     for index in (4, 5, 7):
         if wraps[index] == 0:
@@ -243,7 +283,7 @@ def main():
         f.writelines(lines)
 
     # Quiet loads after the traffic
-    loads = [9, 0, 4, 6, 7, 10, 2]
+    loads = [9, 0, 4, 6, 7, 10, 2, 11]
     with open("loads.txt", "w") as f:
         f.write(f"{len(loads)}\n")
         for index in loads:

@@ -4,7 +4,7 @@ module tb_code;
 
   localparam int unsigned NUM_CH = 8;
   localparam int unsigned CODE_CHIPS = 1023;
-  localparam int unsigned NUM_CFG = 11;
+  localparam int unsigned NUM_CFG = 12;
   localparam int unsigned WATCHDOG = 400000;
 
   logic                   clk = 1'b0;
@@ -130,7 +130,7 @@ module tb_code;
     logic [127:0] cfg_bits;
     int word;
     int data;
-    int fields[14];
+    int fields[15];
 
     cfg_file = $fopen("cfg.hex", "r");
     cmem_file = $fopen("cmem.hex", "r");
@@ -176,7 +176,7 @@ module tb_code;
       begin
         while ($fscanf(
             traffic_file,
-            "%d %h %d %d %d %h %h %d %h %h %d %h %d %d\n",
+            "%d %h %d %d %d %h %h %d %h %h %d %h %d %d %d\n",
             fields[0],
             fields[1],
             fields[2],
@@ -190,8 +190,10 @@ module tb_code;
             fields[10],
             fields[11],
             fields[12],
-            fields[13]
-        ) == 14) begin
+            fields[13],
+            fields[14]
+        ) == 15) begin
+          rst_n            <= !fields[14][0];
           chip_req.valid   <= fields[0][0];
           chip_req.ch      <= CH_W'(fields[1]);
           chip_req.advance <= 2'(fields[2]);
@@ -202,14 +204,22 @@ module tb_code;
           cmem_we          <= fields[7][0];
           cmem_addr        <= 12'(fields[8]);
           cmem_wdata       <= fields[9];
-          if (fields[10][0]) begin
+          if (fields[14][0]) begin
+            load_valid <= 1'b0;
+          end else if (fields[10][0]) begin
             load_valid <= 1'b1;
             load_code  <= cfg_table[fields[11]];
           end else if (load_done) begin
             load_valid <= 1'b0;
           end
-          exp_valid_pipe <= {exp_valid_pipe[CHIP_LAT-1:0], fields[12][0]};
-          exp_chips_pipe <= {exp_chips_pipe[CHIP_LAT-1:0], 2'(fields[13])};
+          // A reset drops every request in flight
+          if (fields[14][0]) begin
+            exp_valid_pipe <= '0;
+            exp_chips_pipe <= '0;
+          end else begin
+            exp_valid_pipe <= {exp_valid_pipe[CHIP_LAT-1:0], fields[12][0]};
+            exp_chips_pipe <= {exp_chips_pipe[CHIP_LAT-1:0], 2'(fields[13])};
+          end
           @(posedge clk);
         end
         chip_req <= '0;
