@@ -47,7 +47,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--chips", type=int, default=1023)
-    parser.add_argument("--case", choices=["basic", "wide", "parity", "short", "segments"], required=True)
+    parser.add_argument("--case", choices=["basic", "wide", "parity", "short", "segments", "reset"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -66,9 +66,11 @@ def main():
     freq = 1250.0 / 2.046e6
     snapshot = make_snapshot(rng, code, delay, freq, 1.0, 0.02)
     rate = rate_of(freq)
+    original_snapshot = snapshot.copy()
 
     # Passes: start_bin, nc_ms, snap_ms, rate, last_pass, wait_before, parity_fault, and optionally
-    # resume and more_segments
+    # resume, more_segments, cut by the reset, and offered in the first cycle after it
+    cut_after = -1
     if args.case == "basic":
         passes = [(2040, 2, 3, rate, 0, 0, 0), (2040, 1, 0, rate, 1, 0, 0),
                   (0, 3, 17, rate_of(-3e-3), 0, 0, 0), (1000, 1, 5, rate_of(0.1234), 0, 0, 0)]
@@ -80,6 +82,12 @@ def main():
         passes = [(2040, 3, 0, rate, 0, 0, 0, 0, 1), (2040, 2, 5, rate, 0, 0, 0, 1, 1),
                   (2040, 1, 19, rate, 0, 0, 0, 1, 0), (2040, 2, 9, rate, 1, 0, 0, 0, 1),
                   (2040, 1, 14, rate, 1, 0, 0, 1, 0), (1000, 1, 3, rate, 0, 0, 0)]
+    elif args.case == "reset":
+        # The reset lands in the stream of the second millisecond of a three-ms
+        # pass, while the third is in the lanes
+        cut_after = 16 * args.lanes + 50
+        passes = [(2040, 2, 3, rate, 0, 0, 0), (1000, 3, 5, rate_of(0.02), 0, 0, 0, 0, 0, 1, 0),
+                  (2040, 2, 0, rate, 1, 0, 0, 0, 0, 0, 1), (1000, 1, 7, rate, 0, 0, 0)]
     elif args.case == "parity":
         passes = [(2040, 1, 2, rate, 0, 0, 0), (8, 2, 6, rate, 0, 1, 1),
                   (2040, 2, 9, rate, 0, 1, 0)]
@@ -92,14 +100,29 @@ def main():
 
     beats = []
     fault_index = -1
-    passes = [p if len(p) == 9 else p + (0, 0) for p in passes]
-    for start, nc_ms, snap_ms, pass_rate, last, _, fault, resume, more in passes:
+    reset_beat = -1
+    post_addr, post_word = 0, 0
+    passes = [p + (0, 0, 0, 0)[:11 - len(p)] for p in passes]
+    for start, nc_ms, snap_ms, pass_rate, last, _, fault, resume, more, cut, post in passes:
         if fault:
             fault_index = snap_ms * ms_samples + 100
             snapshot[fault_index] ^= 0x80
             continue
-        beats += acq_model.pass_stream(snapshot, code, args.lanes, start, nc_ms, snap_ms,
+        if post:
+            # Word 10 is rewritten in the first cycle after the reset, before
+            # this pass reads it
+            post_addr = 10
+            chunk = slice(post_addr * SNAP_BYTES, (post_addr + 1) * SNAP_BYTES)
+            snapshot[chunk] = acq_model.make_byte(rng.choice([-7, -3, 1, 5], SNAP_BYTES),
+                                                  rng.choice([-5, -1, 3, 7], SNAP_BYTES),
+                                                  np.zeros(SNAP_BYTES, dtype=np.int64))
+            post_word = int("".join(f"{int(b):02x}" for b in reversed(snapshot[chunk])), 16)
+        stream = acq_model.pass_stream(snapshot, code, args.lanes, start, nc_ms, snap_ms,
                                        pass_rate, last, resume, more)
+        if cut:
+            stream = stream[:cut_after]
+            reset_beat = len(beats) + cut_after
+        beats += stream
 
     # The model must put the strongest lane of the first basic pass at bin 2045
     if args.case in ("basic", "wide"):
@@ -114,6 +137,9 @@ def main():
             print("model peak is not at bin 2045")
             return 1
 
+    # The snapshot as first loaded, before the write after the reset
+    if post_addr:
+        snapshot = original_snapshot
     with open("snap.hex", "w") as f:
         for word in range(SNAP_DEPTH):
             chunk = snapshot[word * SNAP_BYTES:(word + 1) * SNAP_BYTES]
@@ -122,14 +148,15 @@ def main():
         f.writelines(f"{c}\n" for c in code)
     with open("passes.txt", "w") as f:
         f.write(f"{len(passes)}\n")
-        for start, nc_ms, snap_ms, pass_rate, last, wait, fault, resume, more in passes:
-            f.write(f"{start} {nc_ms} {snap_ms} {pass_rate:08x} {last} {wait} {fault} {resume} {more}\n")
+        for start, nc_ms, snap_ms, pass_rate, last, wait, fault, resume, more, cut, post in passes:
+            f.write(f"{start} {nc_ms} {snap_ms} {pass_rate:08x} {last} {wait} {fault} {resume} {more} "
+                    f"{cut} {post}\n")
 
     def part(value):
         return value & 0x3FF
 
     with open("expect.txt", "w") as f:
-        f.write(f"{len(beats)} {int(fault_index >= 0)}\n")
+        f.write(f"{len(beats)} {int(fault_index >= 0)} {reset_beat} {post_addr} {post_word:064x}\n")
         for lane, first, last, mask, points in beats:
             words = " ".join(f"{(part(i) << 10) | part(q):05x}" for i, q in points)
             f.write(f"{lane} {first} {last} {mask} {words}\n")

@@ -8,6 +8,7 @@ module tb_acq #(
 
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
   localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned RESET_CYCLES = 4;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -71,6 +72,8 @@ module tb_acq #(
   acq_pass_t pass_table            [64];
   logic      pass_wait             [64];
   logic      pass_fault            [64];
+  logic      pass_cut              [64];
+  logic      pass_post             [64];
   int        pass_total = 0;
   int        pass_next = 0;
   int        done_target = 0;
@@ -81,17 +84,51 @@ module tb_acq #(
   logic      waiting_fault = 1'b0;
   logic      pace_reset = 1'b0;
 
+  // Core reset after a given beat, then a snapshot write and the next pass in
+  // the first cycle out of reset
+  int                          reset_beat = -1;
+  int                          reset_left = 0;
+  logic                        reset_taken = 1'b0;
+  int                          ready_checks = 0;
+  int                          post_addr;
+  logic      [SNAP_WORD_W-1:0] post_word;
+
   always @(posedge clk) begin
     abort      <= 1'b0;
     pace_reset <= 1'b0;
+    if (issuing) snap_we <= 1'b0;
     quiet      <= (done_seen >= done_target) ? quiet + 1 : 0;
-    if (issuing && !issue_finished) begin
+    // Ready must still be low in the cycle in which the reset is released
+    if (ready_checks > 0) begin
+      if (pass_ready) begin
+        $error("cycle %0d: pass ready in the cycle the reset ends", cycle);
+        errors++;
+      end
+      ready_checks <= ready_checks - 1;
+    end
+    if (!rst_n && issuing && !reset_taken) begin
+      reset_taken <= 1'b1;
+      reset_left  <= RESET_CYCLES - 1;
+      pass_valid  <= 1'b0;
+      pace_reset  <= 1'b1;
+    end else if (reset_left > 1) begin
+      reset_left <= reset_left - 1;
+    end else if (reset_left == 1) begin
+      reset_left   <= 0;
+      rst_n        <= 1'b1;
+      snap_we      <= 1'b1;
+      snap_addr    <= SNAP_AW'(post_addr);
+      snap_wdata   <= post_word;
+      pass         <= pass_table[pass_next];
+      pass_valid   <= 1'b1;
+      ready_checks <= 1;
+    end else if (issuing && !issue_finished) begin
       if (pass_valid) begin
         if (pass_ready) begin
           pass_valid <= 1'b0;
           quiet      <= 0;
           if (pass_fault[pass_next]) waiting_fault <= 1'b1;
-          else done_target <= done_target + 1;
+          else if (!pass_cut[pass_next]) done_target <= done_target + 1;
           pass_next <= pass_next + 1;
         end
       end else if (waiting_fault) begin
@@ -106,7 +143,9 @@ module tb_acq #(
           abort_countdown <= 3;
         end
       end else if (pass_next < pass_total) begin
-        if (!pass_wait[pass_next] || quiet > 20) begin
+        if (pass_post[pass_next]) begin
+          // Held back until the reset ends
+        end else if (!pass_wait[pass_next] || quiet > 20) begin
           pass       <= pass_table[pass_next];
           pass_valid <= 1'b1;
           if (pass_wait[pass_next]) pace_reset <= 1'b1;
@@ -185,6 +224,7 @@ module tb_acq #(
         last_ms_start = cycle;
       end
       beats_seen++;
+      if (beats_seen == reset_beat) rst_n <= 1'b0;
     end
   end
 
@@ -204,6 +244,8 @@ module tb_acq #(
     int fault;
     int resume;
     int more_segments;
+    int cut;
+    int post;
 
     if (!$value$plusargs("MS_CYCLES=%d", ms_cycles_expected)) ms_cycles_expected = 0;
     snap_file   = $fopen("snap.hex", "r");
@@ -215,7 +257,8 @@ module tb_acq #(
       $display("TEST FAILED");
       $finish;
     end
-    void'($fscanf(expect_file, "%d %d\n", beats_expected, parity_expected));
+    void'($fscanf(expect_file, "%d %d %d %d %h\n", beats_expected, parity_expected, reset_beat,
+                  post_addr, post_word));
     void'($fscanf(pass_file, "%d\n", num_passes));
 
     repeat (5) @(posedge clk);
@@ -245,7 +288,7 @@ module tb_acq #(
     for (int p = 0; p < num_passes; p++) begin
       void'($fscanf(
           pass_file,
-          "%d %d %d %h %d %d %d %d %d\n",
+          "%d %d %d %h %d %d %d %d %d %d %d\n",
           start_bin,
           nc_ms,
           snap_ms,
@@ -254,7 +297,9 @@ module tb_acq #(
           wait_before,
           fault,
           resume,
-          more_segments
+          more_segments,
+          cut,
+          post
       ));
       pass_table[p].start_bin     = BIN_W'(start_bin);
       pass_table[p].nc_ms         = 7'(nc_ms);
@@ -266,6 +311,8 @@ module tb_acq #(
       pass_table[p].more_segments = more_segments[0];
       pass_wait[p]                = wait_before[0];
       pass_fault[p]               = fault[0];
+      pass_cut[p]                 = cut[0];
+      pass_post[p]                = post[0];
     end
     pass_total = num_passes;
     issuing    = 1'b1;
@@ -283,6 +330,10 @@ module tb_acq #(
     end
     if (done_seen != done_target) begin
       $error("%0d passes done, expected %0d", done_seen, done_target);
+      errors++;
+    end
+    if (reset_beat >= 0 && !reset_taken) begin
+      $error("the reset after beat %0d never happened", reset_beat);
       errors++;
     end
     if (ms_cycles_expected != 0 &&
