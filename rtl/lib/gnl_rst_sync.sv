@@ -5,12 +5,17 @@ module gnl_rst_sync (
     output logic o_rst_n
 );
 
-  // These flops carry the reset itself, so they have no reset of their own.
-  // The input must stay asserted for at least two clock edges.
+  // Both flops clear at the first edge that samples the reset, so the output
+  // is known one edge after power-up, and release still takes two edges. The
+  // input must stay asserted for at least two clock edges.
   logic [1:0] sync_r;
 
   always_ff @(posedge i_clk) begin
-    sync_r <= {sync_r[0], i_rst_n};
+    if (!i_rst_n) begin
+      sync_r <= '0;
+    end else begin
+      sync_r <= {sync_r[0], 1'b1};
+    end
   end
 
   assign o_rst_n = sync_r[1];
