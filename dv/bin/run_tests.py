@@ -41,9 +41,12 @@ def parse_manifest(path):
     return tests
 
 
-def find_tests(selection):
+def find_tests(selection, skip=(), only=()):
     tests = []
     for manifest in sorted(ROOT.glob("dv/**/tests.txt")):
+        folder = str(manifest.parent.relative_to(ROOT))
+        if folder in skip or (only and folder not in only):
+            continue
         tests.extend(parse_manifest(manifest))
     names = [t["name"] for t in tests]
     dupes = {n for n in names if names.count(n) > 1}
@@ -171,12 +174,17 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--skip-dir", action="append", default=[],
+                        help="leave out the tests listed in DIR/tests.txt, e.g. dv/stats")
+    parser.add_argument("--only-dir", action="append", default=[],
+                        help="run only the tests listed in DIR/tests.txt")
     parser.add_argument("--sim-cmd", default=os.environ.get("GNL_SIM_CMD"),
                         help="command template for another simulator, with {filelist} and {top}")
     parser.add_argument("--known-fail", default=str(ROOT / "dv" / "known_failures.txt"))
     args = parser.parse_args()
 
-    tests = find_tests(args.tests)
+    tests = find_tests(args.tests, set(d.rstrip("/") for d in args.skip_dir),
+                       set(d.rstrip("/") for d in args.only_dir))
     if args.list:
         for t in tests:
             print(t["name"])
