@@ -57,12 +57,16 @@ synth-unit:
 	  || { tail -20 $(BUILD_DIR)/synth-unit/$(UNIT)/synth.log; exit 1; }
 	@$(call synth_summary,$(BUILD_DIR)/synth-unit/$(UNIT))
 
-# The same testbenches in Poppy, four-state, with assertions on
+# The same testbenches in Poppy, four-state, with assertions on. The trials of
+# dv/stats and dv/track are left out, because their check scripts start the
+# Verilator binary itself for every further trial.
 POPPY_SIM = $(POPPY) sim -F {filelist} --top {top} --seed 1
+SIM2_SKIP := dv/stats dv/track
 
 test-sim2:
 	@command -v $(POPPY) >/dev/null || { echo "test-sim2: $(POPPY) not found"; exit 1; }
-	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests-poppy --sim-cmd '$(POPPY_SIM)'
+	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests-poppy --sim-cmd '$(POPPY_SIM)' \
+	  $(addprefix --skip-dir ,$(SIM2_SKIP))
 
 # Layout, block by block at the sizes of syn/pnr/units.mk: synthesis, the
 # stock flow with laypnr in place of openroad, and eqcheck of the routed
