@@ -182,6 +182,7 @@ def main():
     offered = sample_side(adc)
     run = {int(r[0]): int(r[8]) for r in adc}
     rst_at = {int(r[0]): int(r[6]) for r in adc}
+    mark_at = {int(r[0]): int(r[5]) for r in adc}
     for s, word in pushes:
         codes, tmark = offered[s]
         if pack_word(codes, tmark, en_l5) != word:
@@ -273,8 +274,8 @@ def main():
                 chk.fail(f"SC {sc}: tmark {tmark} lost {lost}, word has {wmark} {plost}")
             marks_seen += tmark
             # Time mark exact to one sample: the edge at s - 2 carries the mark
-            raw_edge = (s - 2 in offered and int(adc[s - 2][5]) == 1
-                        and (s - 3 < 0 or int(adc[s - 3][5]) == 0))
+            raw_edge = (s - 2 in offered and mark_at.get(s - 2, 0) == 1
+                        and mark_at.get(s - 3, 0) == 0)
             if raw_edge and not tmark:
                 chk.fail(f"SC {sc}: time mark edge at sample edge {s - 2} not flagged")
             marks_expected += int(raw_edge)

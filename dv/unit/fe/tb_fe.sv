@@ -142,12 +142,17 @@ module tb_fe
     mark <= (mark_every != 0) && ((sidx % mark_every) < 3) && (sidx > 20);
   end
 
-  // Sample-side log
+  // Sample-side log, from the first edge out of the first reset
+  bit sample_log_on = 1'b0;
+
   always @(posedge sample_clk) begin
-    $fdisplay(fd_adc, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", sidx, int'(l1.i), int'(l1.q),
-              int'(l5.i), int'(l5.q), mark, sample_rst_n, agc_l1, u_dut.u_fifo.o_wr_run);
-    if (u_dut.u_fifo.o_wr_ready) begin
-      $fdisplay(fd_push, "%0d %0d", sidx, u_dut.wr_data);
+    if (sample_rst_n) sample_log_on = 1'b1;
+    if (sample_log_on) begin
+      $fdisplay(fd_adc, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", sidx, int'(l1.i), int'(l1.q),
+                int'(l5.i), int'(l5.q), mark, sample_rst_n, agc_l1, u_dut.u_fifo.o_wr_run);
+      if (u_dut.u_fifo.o_wr_ready) begin
+        $fdisplay(fd_push, "%0d %0d", sidx, u_dut.wr_data);
+      end
     end
     sidx++;
   end
@@ -192,12 +197,12 @@ module tb_fe
   assign blank_valid = blank_valid_line[BLANK_LAT-1];
   assign blank = blank_line[BLANK_LAT-1];
 
-  // Status log, one line per change
+  // Status log, one line per change while out of reset
   fe_band_status_t [NUM_BANDS-1:0] status_d = '0;
 
   always @(posedge core_clk) begin
     for (int band = 0; band < NUM_BANDS; band++) begin
-      if (status[band] !== status_d[band]) begin
+      if (core_rst_n && status[band] !== status_d[band]) begin
         $fwrite(fd_status, "%0d %0d %0d %0d %0d %0d %0d", ccycle, band, status[band].agc_word,
                 status[band].stuck, status[band].saturated, int'(status[band].dc_i),
                 int'(status[band].dc_q));
