@@ -704,8 +704,10 @@ module gnl_trk_dp
   a_chips_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ctl_r[6].valid && ctl_r[6].live) |-> i_chip_valid);
+  // A channel never started holds unknown state in the RAM, and its fetch
+  // reaches no output, so the bound is checked on live channels only
   a_fetch_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_r.valid |-> fetch <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_r.valid && s2_r.live |-> fetch <= 2'd2);
 `endif
 
 endmodule
