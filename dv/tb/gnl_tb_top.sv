@@ -156,6 +156,31 @@ module gnl_tb_top #(
     .o_pps           (pps)
   );
 
+  // Cover points
+  gnl_tb_cover u_cover (
+    .i_clk         (core_clk),
+    .i_rst_n       (core_rst_n),
+    .i_sample_rst_n(sample_rst_n),
+    .i_refuse_set  (u_dut.u_time.u_regs.refuse_set),
+    .i_ring_stopped(u_dut.u_time.u_rec.stopped_r),
+    .i_cap_busy    (u_dut.cap_busy),
+    .i_smp_valid   (u_dut.fe_valid),
+    .i_smp_tmark   (u_dut.fe_tmark),
+    .i_sc          (u_dut.sc),
+    .i_awvalid     (axi.awvalid),
+    .i_awready     (axi.awready),
+    .i_wvalid      (axi.wvalid),
+    .i_wready      (axi.wready),
+    .i_wlast       (axi.wlast),
+    .i_bvalid      (axi.bvalid),
+    .i_bready      (axi.bready),
+    .i_axil_awvalid(axil.awvalid),
+    .i_axil_wvalid (axil.wvalid),
+    .i_axil_arvalid(axil.arvalid),
+    .i_axil_awaddr (axil.awaddr),
+    .i_axil_araddr (axil.araddr)
+  );
+
   // Watchdog
   longint max_cycles = 2_000_000;
 
