@@ -76,7 +76,11 @@ def path_script(args, params, write, ops, rng):
 
     # A known non-zero first sample marks where the file starts in SC
     l1_i[0], l1_q[0], l5_i[0], l5_q[0] = config["first"]
-    sig.write_sample_file("samples.txt", l1_i, l1_q, l5_i, l5_q, marks=[1000, 1001, 5001])
+    marks = [1000, 1001, 5001]
+    if args.mark_phases:
+        # Marks 41 samples apart fall on every sample of an L1 pair in turn
+        marks += [7000 + 41 * k for k in range(20)]
+    sig.write_sample_file("samples.txt", l1_i, l1_q, l5_i, l5_q, marks=marks)
     pathlib.Path("path_config.json").write_text(json.dumps(config, indent=1) + "\n")
 
     ops.append("WAIT 200")
@@ -101,6 +105,7 @@ def main():
     parser.add_argument("--count", type=int, default=16384)
     parser.add_argument("--div", type=int, default=12, help="core cycles per sample in the run")
     parser.add_argument("--EN_L5", type=int, default=1)
+    parser.add_argument("--mark-phases", action="store_true", help="time marks on every sample of a pair")
     args = parser.parse_args()
     params = dict(NUM_LANES=8, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=args.EN_L5, EN_MPMON=args.EN_L5, CODE_CHIPS=1023,
                   JOB_DEPTH=8)
