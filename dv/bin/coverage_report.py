@@ -65,7 +65,10 @@ def read_info(path):
 
 def write_info(dat_files, out):
     cmd = ["verilator_coverage", "--write-info", str(out)] + [str(f) for f in dat_files]
-    result = subprocess.run(cmd, capture_output=True, text=True)
+    try:
+        result = subprocess.run(cmd, capture_output=True, text=True)
+    except FileNotFoundError:
+        sys.exit("coverage: verilator_coverage not found")
     if result.returncode != 0 or not out.exists():
         sys.exit(f"coverage: verilator_coverage failed\n{result.stdout}{result.stderr}")
 
