@@ -700,6 +700,7 @@ module tb_time;
       "queue_full": test_queue_full();
       "ring_error": test_ring_error();
       "ring_okay": test_ring_okay();
+      "ring_four": test_ring_four();
       "acq_full": test_acq_full();
       "handoff": test_handoff();
       "reset": test_reset();
@@ -715,5 +716,30 @@ module tb_time;
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // Cover points of the test plan that the host interface reaches on its own
+  gnl_tb_cover u_cover (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_sample_rst_n(1'b1),
+    .i_refuse_set  (dut.u_regs.refuse_set),
+    .i_ring_stopped(dut.u_rec.stopped_r),
+    .i_cap_busy    (1'b0),
+    .i_smp_valid   (smp_valid),
+    .i_smp_tmark   (smp_tmark),
+    .i_sc          (sc),
+    .i_awvalid     (m_awvalid),
+    .i_awready     (m_awready),
+    .i_wvalid      (m_wvalid),
+    .i_wready      (m_wready),
+    .i_wlast       (m_wlast),
+    .i_bvalid      (m_bvalid),
+    .i_bready      (m_bready),
+    .i_axil_awvalid(awvalid),
+    .i_axil_wvalid (wvalid),
+    .i_axil_arvalid(arvalid),
+    .i_axil_awaddr (awaddr),
+    .i_axil_araddr (araddr)
+  );
 
 endmodule

@@ -544,6 +544,37 @@ task automatic test_ring_okay();
   check(value[ST_ACQ_REC], "record status after OKAY");
 endtask
 
+// A record for every queue entry with every B response held: all four bursts
+// go out and stay outstanding, and all land in order once the responses flow
+task automatic test_ring_four();
+  acq_result_t r[JOB_DEPTH];
+  byte unsigned bytes[64];
+  logic [31:0] value;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0006_0000, 3);
+  hold_b = 1;
+  for (int j = 0; j < JOB_DEPTH; j++) submit_job(60 + j, 0, 0);
+  run_jobs(JOB_DEPTH, 0);
+  for (int j = 0; j < JOB_DEPTH; j++) begin
+    r[j] = make_result(issued[j].index, issued[j].job.tag, 0, 20 + j);
+    send_result(r[j]);
+  end
+  tick(400);
+  check(aw_seen == 4, "four bursts outstanding");
+  rd(ring_reg(RING_ACQ, RING_STATUS), value);
+  check(value[RING_STATUS_INFLIGHT_LSB+:3] == 3'd4, "four bursts in flight");
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "write pointer holds while the responses are out");
+  hold_b = 0;
+  tick(200);
+  rd_check(ring_reg(RING_ACQ, RING_WP), JOB_DEPTH, "write pointer after the responses");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "every job ended");
+  for (int j = 0; j < JOB_DEPTH; j++) begin
+    expect_acq(bytes, r[j], ACQ_NOT_FOUND, 0, 0);
+    check_record(32'h0006_0000 + 32'(64 * j), bytes, $sformatf("record %0d", j));
+  end
+endtask
+
 task automatic test_acq_full();
   acq_result_t r[2];
   byte unsigned bytes[64];
