@@ -701,6 +701,7 @@ module tb_time;
       "ring_error": test_ring_error();
       "ring_okay": test_ring_okay();
       "ring_four": test_ring_four();
+      "corr_stop": test_corr_stop();
       "acq_full": test_acq_full();
       "handoff": test_handoff();
       "reset": test_reset();

@@ -575,6 +575,59 @@ task automatic test_ring_four();
   end
 endtask
 
+// An error response stops the correlation ring, and after re-arm the next
+// record is written into the failed slot
+task automatic test_corr_stop();
+  logic [31:0] value;
+  corr_t c[2];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_CORR, 32'h000A_0000, 2);
+  wr(ch_reg(1, CH_TAP6), 32'h0001_0300);
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+  err_on_burst = 0;
+  for (int k = 0; k < 2; k++) begin
+    c[k] = '0;
+    c[k].dump.ch = 7'd1;
+    c[k].dump.gen = 4'd1;
+    c[k].dump.sc = 64'h0000_0002_0000_0000 + 64'(k * 40920);
+    c[k].dump.ms_count = 32'(10 + k);
+    c[k].dump.carr_phase = 32'h4000_0000 + 32'(k);
+    for (int t = 0; t < 7; t++) begin
+      c[k].dump.tap_i[t] = 24'(500 * t + k);
+      c[k].dump.tap_q[t] = 24'(-700 * t - k);
+    end
+    c[k].locked = 1'b1;
+    c[k].cn0 = 16'd4000 + 16'(k);
+  end
+
+  @(negedge clk);
+  corr = c[0];
+  corr_valid = 1'b1;
+  @(negedge clk);
+  corr_valid = 1'b0;
+  tick(80);
+  rd(ring_reg(RING_CORR, RING_STATUS), value);
+  check(value[RING_STATUS_STOPPED_BIT], "correlation ring stopped");
+  rd_check(ring_reg(RING_CORR, RING_ERRORS), 1, "one error");
+  rd_check(ring_reg(RING_CORR, RING_WP), 0, "write pointer stops at the failed record");
+
+  wr(ring_reg(RING_CORR, RING_CTRL), 32'h3);
+  tick(4);
+  rd(ring_reg(RING_CORR, RING_STATUS), value);
+  check(!value[RING_STATUS_STOPPED_BIT], "correlation ring re-armed");
+  @(negedge clk);
+  corr = c[1];
+  corr_valid = 1'b1;
+  @(negedge clk);
+  corr_valid = 1'b0;
+  tick(80);
+  rd_check(ring_reg(RING_CORR, RING_WP), 1, "write pointer after re-arm");
+  expect_corr(bytes, c[1]);
+  check_record(32'h000A_0000, bytes, "record in the re-armed slot");
+endtask
+
 task automatic test_acq_full();
   acq_result_t r[2];
   byte unsigned bytes[64];
