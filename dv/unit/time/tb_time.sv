@@ -702,6 +702,7 @@ module tb_time;
       "ring_okay": test_ring_okay();
       "ring_four": test_ring_four();
       "corr_stop": test_corr_stop();
+      "meas_stop": test_meas_stop();
       "acq_full": test_acq_full();
       "handoff": test_handoff();
       "reset": test_reset();

@@ -628,6 +628,64 @@ task automatic test_corr_stop();
   check_record(32'h000A_0000, bytes, "record in the re-armed slot");
 endtask
 
+// An error response stops the measurement ring, and after re-arm the record
+// of the next epoch is written into the failed slot
+task automatic test_meas_stop();
+  logic [31:0] value;
+  logic [63:0] pair;
+  logic [63:0] epoch;
+  meas_t       m;
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_MEAS, 32'h000B_0000, 2);
+  wr(REG_TIMEBASE, 32'(1) << TIMEBASE_REARM_BIT);
+  pair = sc / 20 + 100;
+  epoch = pair * 20;
+  wr(REG_MEAS_PERIOD, 200);
+  wr(REG_MEAS_NEXT_LO, pair[31:0]);
+  wr(REG_MEAS_NEXT_HI, pair[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_MEAS_EN_BIT);
+  err_on_burst = 0;
+
+  for (int k = 0; k < 2; k++) begin
+    wait_for(meas_arm, 100, "epoch armed");
+    check(meas_sc == epoch + 64'(4000 * k), $sformatf("epoch SC %0d", meas_sc));
+    while (sc < epoch + 64'(4000 * k) + 2) tick(1);
+    m = '0;
+    m.ch = CH_W'(1);
+    m.gen = GEN_W'(3);
+    m.code_chip = CHIP_W'(200 + k);
+    m.code_frac = 32'h5000_0000 + 32'(k);
+    m.carr_phase = 32'h2222_0000 + 32'(k);
+    m.carr_cycles = 32'd50 + 32'(k);
+    m.carr_rate = 32'h0123_4567 + 32'(k);
+    m.code_rate = 32'h4000_0000 + 32'(k);
+    m.ms_count = 32'd500 + 32'(k);
+    @(negedge clk);
+    meas = m;
+    meas_valid = 1'b1;
+    @(negedge clk);
+    meas_valid = 1'b0;
+    meas_done = 1'b1;
+    @(negedge clk);
+    meas_done = 1'b0;
+    tick(100);
+    if (k == 0) begin
+      rd(ring_reg(RING_MEAS, RING_STATUS), value);
+      check(value[RING_STATUS_STOPPED_BIT], "measurement ring stopped");
+      rd_check(ring_reg(RING_MEAS, RING_ERRORS), 1, "one error");
+      rd_check(ring_reg(RING_MEAS, RING_WP), 0, "write pointer stops at the failed record");
+      wr(ring_reg(RING_MEAS, RING_CTRL), 32'h3);
+      tick(4);
+      rd(ring_reg(RING_MEAS, RING_STATUS), value);
+      check(!value[RING_STATUS_STOPPED_BIT], "measurement ring re-armed");
+    end
+  end
+  rd_check(ring_reg(RING_MEAS, RING_WP), 1, "write pointer after re-arm");
+  expect_meas(bytes, m, epoch + 4000);
+  check_record(32'h000B_0000, bytes, "record in the re-armed slot");
+endtask
+
 task automatic test_acq_full();
   acq_result_t r[2];
   byte unsigned bytes[64];
