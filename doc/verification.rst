@@ -240,12 +240,26 @@ top-level test yet.
 Cover points
 ~~~~~~~~~~~~
 
-The tests are meant to reach these points, read from the coverage database:
-every refusal cause bit set at least once, each ring stopped by an error
-response and re-armed, a record burst cut by a core reset, B responses delayed
-with four bursts outstanding, a sample reset during a capture, a time mark on
-the first and the last sample of a pair, and an AXI4-Lite read and write
-meeting on one register.
+The top-level testbench carries the test plan's cover points as cover
+properties in ``gnl_tb_cover``, an instance of the testbench that watches the
+ports and a few nets of gnl_time. Their counts are read from the coverage
+database by ``make coverage``, which fails if any of them is never reached.
+
+==================================  ==============================================================
+Cover property                      Reached when
+==================================  ==============================================================
+``c_refuse_<cause>``                The refusal cause is set, one point per bit of REFUSE (for
+                                    example ``c_refuse_QUEUE_FULL``)
+``c_ring<r>_stopped``               Ring r (0 to 2) stops on an error response
+``c_ring<r>_rearmed``               Ring r is re-armed after stopping
+``c_burst_cut_by_reset``            A core reset lands between the first and the last W beat
+``c_b_delayed_four_outstanding``    Four bursts are outstanding and no B response is offered
+``c_sample_reset_in_capture``       The sample reset is low while a capture is busy
+``c_mark_first_of_pair``            A time mark falls on the first sample of an L1 pair
+``c_mark_last_of_pair``             A time mark falls on the last sample of an L1 pair
+``c_axil_read_write_one_register``  An AXI4-Lite read and write to one address are offered
+                                    together
+==================================  ==============================================================
 
 What runs where
 ---------------
@@ -262,6 +276,104 @@ Unit harnesses             detection trials, crossing rate on RTL cells, interfe
 The acquisition tests take about 2.6 million core cycles each, because a
 20 ms capture at the fastest sample clock costs 2.5 million, so each runs for
 three to four minutes on a loaded machine rather than one.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with Verilator's line, branch and
+user coverage and runs every test except the trials of ``dv/stats`` and
+``dv/track``. ``dv/bin/coverage_report.py`` then merges the databases and
+prints the figures of each RTL file, the exclusions and the cover points. The
+figures are those of the shipped default build (EN_L5 = 1, EN_MPMON = 1).
+Lines and branches that exist only in the L1-only build are counted apart
+and left out, while the L1-only tests count on the lines that both builds
+share. The target is 90% of the lines and of the branches, and every cover
+point reached at least once. The report fails when a test left no database,
+when the coverage tool fails, when a figure misses the target, when a cover
+point is never reached and when an exclusion matches nothing.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one file or line range
+a line, each followed by its reason. The report prints every exclusion with
+the number of lines and branches it removes. Assertions carry no line
+points, while the few helper registers that assertions read (inside
+``ifndef SYNTHESIS``) are counted like any other line. The branches of
+``ifdef GNL_ASAP7_MACROS`` in the RAM wrappers are not compiled in
+simulation, so they are not counted.
+
+The verdicts of the coverage run stand for ``make test`` on the same tests,
+so CI runs every testbench once, instrumented, and the trials once more in
+``make test-trials`` without instrumentation. The trials run the acquisition,
+front-end and tracking RTL at full size for hundreds of trials, which would
+take several times as long with the counters on, so the figures below leave
+out whatever they alone reach.
+
+Two tests were written for cover points that no other test reached, and
+``dv/cover/tests.txt`` lists them. ``top_marks_pairs`` runs the sample path
+test with twenty more time marks 41 samples apart, so marks fall on every
+sample of an L1 pair, and compares every mark with the model.
+``time_ring_four`` fills the job queue of gnl_time's unit testbench, holds
+every B response and checks that four bursts stay outstanding with the write
+pointer still, then that all four records land. That testbench carries the
+cover points too.
+
+The figures below come from the coverage run of the 111 tests of ``dv/top``
+and ``dv/unit`` of the time, on the shared build machine, merged with a second
+instrumented run of the top-level and gnl_time tests and the four tests of
+``dv/cover`` after their testbenches gained the cover points. No exclusion
+was needed, and 170 branches that exist only in the L1-only build are left
+out.
+
+=====================  ===================  =========================
+Figure                 Measured             Target
+=====================  ===================  =========================
+Line coverage          97.2% (5,140/5,286)  90%
+Branch coverage        95.2% (3,011/3,163)  90%
+Cover points           25 of 25 reached     every point at least once
+=====================  ===================  =========================
+
+``build/cov/missed_lines.txt`` lists the lines and branches that no test
+reaches. Many of them are entries of constant tables written as functions
+(the rotation table of gnl_acq_lanes, the twiddle table of gnl_dfft, and the
+shadow reset values and field masks of gnl_time_chan). They are not excluded.
+
+The run took 72 minutes from start to end while the machine carried a load of
+35 to 45 on its eight cores, and used 3,217 CPU seconds. Of these the
+simulations took 1,043 (as Verilator counts them) and the builds, generators
+and check scripts the other 2,174. With the counters on, the
+simulation time of the 24 tests that were also run without them rose by 16%
+in all, and by 33% for ``top_acq_search`` (66.6 s against 88.8 s of CPU), the
+largest of them. The default top-level testbench took 19 minutes to build with
+the counters and 17.5 without them, under the same load. Running the tests
+once, instrumented, instead of once for ``make test`` and again for ``make
+coverage`` therefore saves about half of the CPU time of the two.
+
+Second simulator
+----------------
+
+``make test-sim2`` runs the same testbenches in the second simulator, which
+simulates in four states with assertions on, so an unknown value that reaches
+an assertion or a checked output fails the test. It takes the ``-G`` and
+``+define+`` options of each manifest line and its plusargs, and the same
+generators and check scripts. The trials of ``dv/stats`` and ``dv/track`` are
+left out, because their check scripts run the Verilator binary for every
+further trial.
+
+Three kinds of unknown value were found and removed. The reset synchronizers
+had no reset of their own, so the unit resets were unknown for two edges and
+every assertion fired there. gnl_trk_dp read the state of channels that were
+never started from its RAM, and its fetch bound was checked on those slots
+too. The front-end testbench logged the FIFO run flag, the AGC word and the
+status before its first reset. Testbenches now log nothing before reset.
+
+With these changes every test of ``dv/top`` and ``dv/unit`` passes in the
+second simulator except ``lib_req_ack_slow_to_fast``. There, the assertion
+``a_src_valid_not_busy`` of gnl_sync_req_ack fires about 37 ns after a
+destination reset. The random sequence differs between the two simulators,
+and this one holds a case that the Verilator run does not reach: after the
+destination reset, a request that is still high is taken again, its
+acknowledge raises ``o_src_busy`` in the cycle in which the source offers its
+next word, and the word is refused. The testbench retries it, so no word is
+lost in the test.
 
 Open cases
 ----------
