@@ -71,7 +71,7 @@ Synchronizers and delay
      - Behaviour
    * - gnl_rst_sync
      - none
-     - Two flops carry ``i_rst_n`` into ``i_clk``. Assertion and release both take two edges, so ``i_rst_n`` must be held for at least two edges. The flops have no reset because they carry the reset.
+     - Two flops carry ``i_rst_n`` into ``i_clk``. Both flops clear at the first edge that samples ``i_rst_n`` low, so the output is known one edge after power-up. Release takes two edges, and ``i_rst_n`` must be held for at least two edges.
    * - gnl_sync_bit
      - STAGES (2), RESET_VAL (0)
      - STAGES flops in series, reset to RESET_VAL.
