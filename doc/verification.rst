@@ -307,14 +307,17 @@ front-end and tracking RTL at full size for hundreds of trials, which would
 take several times as long with the counters on, so the figures below leave
 out whatever they alone reach.
 
-Two tests were written for cover points that no other test reached, and
+Four tests were written for cover points that no other test reached, and
 ``dv/cover/tests.txt`` lists them. ``top_marks_pairs`` runs the sample path
 test with twenty more time marks 41 samples apart, so marks fall on every
-sample of an L1 pair, and compares every mark with the model.
-``time_ring_four`` fills the job queue of gnl_time's unit testbench, holds
-every B response and checks that four bursts stay outstanding with the write
-pointer still, then that all four records land. That testbench carries the
-cover points too.
+sample of an L1 pair, and compares every mark with the model. The other three
+run in gnl_time's unit testbench, which carries the cover points too.
+``time_ring_four`` fills the job queue, holds every B response and checks
+that four bursts stay outstanding with the write pointer still, then that all
+four records land. ``time_meas_stop`` and ``time_corr_stop`` answer the first
+burst of the measurement and correlation rings with an error, check that the
+ring stops, re-arm it and check that the next record lands in the failed
+slot.
 
 The figures below come from the coverage run of the 111 tests of ``dv/top``
 and ``dv/unit`` of the time, on the shared build machine, merged with a second
