@@ -558,6 +558,148 @@ task automatic test_ring_okay();
   check(value[ST_ACQ_REC], "record status after OKAY");
 endtask
 
+// A record for every queue entry with every B response held: all four bursts
+// go out and stay outstanding, and all land in order once the responses flow
+task automatic test_ring_four();
+  acq_result_t r[JOB_DEPTH];
+  byte unsigned bytes[64];
+  logic [31:0] value;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0006_0000, 3);
+  hold_b = 1;
+  for (int j = 0; j < JOB_DEPTH; j++) submit_job(60 + j, 0, 0);
+  run_jobs(JOB_DEPTH, 0);
+  for (int j = 0; j < JOB_DEPTH; j++) begin
+    r[j] = make_result(issued[j].index, issued[j].job.tag, 0, 20 + j);
+    send_result(r[j]);
+  end
+  tick(400);
+  check(aw_seen == 4, "four bursts outstanding");
+  rd(ring_reg(RING_ACQ, RING_STATUS), value);
+  check(value[RING_STATUS_INFLIGHT_LSB+:3] == 3'd4, "four bursts in flight");
+  rd_check(ring_reg(RING_ACQ, RING_WP), 0, "write pointer holds while the responses are out");
+  hold_b = 0;
+  tick(200);
+  rd_check(ring_reg(RING_ACQ, RING_WP), JOB_DEPTH, "write pointer after the responses");
+  rd(REG_JOBQ_STATUS, value);
+  check(value[3:0] == 0, "every job ended");
+  for (int j = 0; j < JOB_DEPTH; j++) begin
+    expect_acq(bytes, r[j], ACQ_NOT_FOUND, 0, 0);
+    check_record(32'h0006_0000 + 32'(64 * j), bytes, $sformatf("record %0d", j));
+  end
+endtask
+
+// An error response stops the correlation ring, and after re-arm the next
+// record is written into the failed slot
+task automatic test_corr_stop();
+  logic [31:0] value;
+  corr_t c[2];
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_CORR, 32'h000A_0000, 2);
+  wr(ch_reg(1, CH_TAP6), 32'h0001_0300);
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+  err_on_burst = 0;
+  for (int k = 0; k < 2; k++) begin
+    c[k] = '0;
+    c[k].dump.ch = 7'd1;
+    c[k].dump.gen = 4'd1;
+    c[k].dump.sc = 64'h0000_0002_0000_0000 + 64'(k * 40920);
+    c[k].dump.ms_count = 32'(10 + k);
+    c[k].dump.carr_phase = 32'h4000_0000 + 32'(k);
+    for (int t = 0; t < 7; t++) begin
+      c[k].dump.tap_i[t] = 24'(500 * t + k);
+      c[k].dump.tap_q[t] = 24'(-700 * t - k);
+    end
+    c[k].locked = 1'b1;
+    c[k].cn0 = 16'd4000 + 16'(k);
+  end
+
+  @(negedge clk);
+  corr = c[0];
+  corr_valid = 1'b1;
+  @(negedge clk);
+  corr_valid = 1'b0;
+  tick(80);
+  rd(ring_reg(RING_CORR, RING_STATUS), value);
+  check(value[RING_STATUS_STOPPED_BIT], "correlation ring stopped");
+  rd_check(ring_reg(RING_CORR, RING_ERRORS), 1, "one error");
+  rd_check(ring_reg(RING_CORR, RING_WP), 0, "write pointer stops at the failed record");
+
+  wr(ring_reg(RING_CORR, RING_CTRL), 32'h3);
+  tick(4);
+  rd(ring_reg(RING_CORR, RING_STATUS), value);
+  check(!value[RING_STATUS_STOPPED_BIT], "correlation ring re-armed");
+  @(negedge clk);
+  corr = c[1];
+  corr_valid = 1'b1;
+  @(negedge clk);
+  corr_valid = 1'b0;
+  tick(80);
+  rd_check(ring_reg(RING_CORR, RING_WP), 1, "write pointer after re-arm");
+  expect_corr(bytes, c[1]);
+  check_record(32'h000A_0000, bytes, "record in the re-armed slot");
+endtask
+
+// An error response stops the measurement ring, and after re-arm the record
+// of the next epoch is written into the failed slot
+task automatic test_meas_stop();
+  logic [31:0] value;
+  logic [63:0] pair;
+  logic [63:0] epoch;
+  meas_t       m;
+  byte unsigned bytes[64];
+  wait_sweep();
+  ring_setup(RING_MEAS, 32'h000B_0000, 2);
+  wr(REG_TIMEBASE, 32'(1) << TIMEBASE_REARM_BIT);
+  pair = sc / 20 + 100;
+  epoch = pair * 20;
+  wr(REG_MEAS_PERIOD, 200);
+  wr(REG_MEAS_NEXT_LO, pair[31:0]);
+  wr(REG_MEAS_NEXT_HI, pair[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_MEAS_EN_BIT);
+  err_on_burst = 0;
+
+  for (int k = 0; k < 2; k++) begin
+    wait_for(meas_arm, 100, "epoch armed");
+    check(meas_sc == epoch + 64'(4000 * k), $sformatf("epoch SC %0d", meas_sc));
+    while (sc < epoch + 64'(4000 * k) + 2) tick(1);
+    m = '0;
+    m.ch = CH_W'(1);
+    m.gen = GEN_W'(3);
+    m.code_chip = CHIP_W'(200 + k);
+    m.code_frac = 32'h5000_0000 + 32'(k);
+    m.carr_phase = 32'h2222_0000 + 32'(k);
+    m.carr_cycles = 32'd50 + 32'(k);
+    m.carr_rate = 32'h0123_4567 + 32'(k);
+    m.code_rate = 32'h4000_0000 + 32'(k);
+    m.ms_count = 32'd500 + 32'(k);
+    @(negedge clk);
+    meas = m;
+    meas_valid = 1'b1;
+    @(negedge clk);
+    meas_valid = 1'b0;
+    meas_done = 1'b1;
+    @(negedge clk);
+    meas_done = 1'b0;
+    tick(100);
+    if (k == 0) begin
+      rd(ring_reg(RING_MEAS, RING_STATUS), value);
+      check(value[RING_STATUS_STOPPED_BIT], "measurement ring stopped");
+      rd_check(ring_reg(RING_MEAS, RING_ERRORS), 1, "one error");
+      rd_check(ring_reg(RING_MEAS, RING_WP), 0, "write pointer stops at the failed record");
+      wr(ring_reg(RING_MEAS, RING_CTRL), 32'h3);
+      tick(4);
+      rd(ring_reg(RING_MEAS, RING_STATUS), value);
+      check(!value[RING_STATUS_STOPPED_BIT], "measurement ring re-armed");
+    end
+  end
+  rd_check(ring_reg(RING_MEAS, RING_WP), 1, "write pointer after re-arm");
+  expect_meas(bytes, m, epoch + 4000);
+  check_record(32'h000B_0000, bytes, "record in the re-armed slot");
+endtask
+
 task automatic test_acq_full();
   acq_result_t r[2];
   byte unsigned bytes[64];
