@@ -93,11 +93,14 @@ def main():
     parser.add_argument("--build", required=True, help="folder of the coverage run")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--exclude", default=str(ROOT / "dv" / "coverage_exclusions.txt"))
+    parser.add_argument("--plain-dir", action="append", default=[],
+                        help="tests of DIR/tests.txt ran without counters and are left out")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
 
     # Every test that ran must have left its database
-    manifest = {t["name"]: t for t in run_tests.find_tests([])}
+    plain = {d.rstrip("/") for d in args.plain_dir}
+    manifest = {t["name"]: t for t in run_tests.find_tests([], skip=plain)}
     default_dats, other_dats, missing = [], [], []
     for run_log in sorted(build.glob("*/run.log")):
         name = run_log.parent.name

@@ -173,6 +173,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--plain-dir", action="append", default=[],
+                        help="with --coverage, build the tests of DIR/tests.txt without counters")
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--skip-dir", action="append", default=[],
                         help="leave out the tests listed in DIR/tests.txt, e.g. dv/stats")
@@ -202,12 +204,18 @@ def main():
             if line:
                 known.add(line.split()[0])
 
+    plain = {d.rstrip("/") for d in args.plain_dir}
+
+    def counted(test):
+        folder = str(pathlib.Path(test["manifest"]).parent.relative_to(ROOT))
+        return args.coverage and folder not in plain
+
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     results = []
     builds = {}
     if not args.sim_cmd:
-        keys = sorted({build_key(t, args.define, args.coverage) for t in tests})
+        keys = sorted({build_key(t, args.define, counted(t)) for t in tests})
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
             for key, ok in pool.map(lambda k: build_one(k, build_root, 3600), keys):
                 builds[key] = ok
@@ -215,7 +223,7 @@ def main():
                     print(f"build failed: {key[0]} {key[2]}, see {build_dir(build_root, key) / 'build.log'}",
                           flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = [pool.submit(run_one, t, build_root, args.define, args.coverage, args.sim_cmd, builds)
+        futures = [pool.submit(run_one, t, build_root, args.define, counted(t), args.sim_cmd, builds)
                    for t in tests]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, reason, secs = fut.result()
