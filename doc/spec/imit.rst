@@ -278,11 +278,40 @@ level, not here.
 Pipeline
 --------
 
-For the timing-minded, each sample opens a window of three cycles and every
-register of a notch moves in a fixed cycle of some window. The 16 x 17 products
-are split at bit 8 of the second operand into two 16 x 9 products in the first
-cycle, recombined by one add in the second, and the three-operand pole sum is
-formed and saturated in the third, which closes the recursion in three cycles.
-The CORDIC takes one step per window cycle, 18 cycles per frame. The power
-estimates run in a separate pipeline after each output and close their loop in
-two cycles.
+For the timing-minded, each sample opens a window of three cycles, and every
+register of a notch moves in a fixed cycle of that window or of the two cycles
+after it. Four 16 x 17 multipliers are shared across the window. Each one is
+split at bit 8 of its second operand into two 16 x 9 products in the cycle that
+issues it, and the halves are recombined by one add in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window cycle
+     - Products issued
+     - Where they are used
+   * - 1
+     - c y(n-1), all four parts
+     - Pole sum of y(n) in cycle 3
+   * - 2
+     - z0 x(n), all four parts
+     - v(n+1), in the cycle after the window
+   * - 3
+     - y(n-1) v(n-1) for g(n-1), and the two input squares of x(n)
+     - s(n-1) and the input power, two cycles after the window
+
+u(n) is formed in cycle 2, and the three-operand pole sum is formed and
+saturated in cycle 3, which closes the recursion in three cycles. W is replaced
+in cycle 3, by which time s(n-2) has been waiting since the window of sample
+n - 1. The output squares have two 12 x 12 multipliers of their own, because
+the output is ready only at the end of cycle 3, when the next window may
+already need all four shared ones. A notch thus has eight 16 x 9 arrays and two
+12 x 12 arrays.
+
+The CORDIC takes one step per window cycle, 18 cycles per frame. In the
+frame's first window the previous result is rounded in cycle 1, z0 and c are
+refreshed in cycle 2 after that window's products have read them, and the new
+angle is loaded in cycle 3. Because the angle starts non-negative, the first
+iteration always turns by +45 degrees and is folded into the load, which leaves
+15 cycles for the other 15 iterations. The power estimates run in a separate
+pipeline after each output and close their loop in two cycles.

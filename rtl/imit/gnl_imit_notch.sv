@@ -1,11 +1,14 @@
 // Adaptive complex notch, one stage of the cascade in gnl_imit.
 //
 // Each input sample opens a three-cycle window, and every register of the
-// filter and its frequency loop moves only in a fixed cycle of a window, so the
-// result depends on the sample sequence and never on the gaps between samples.
-// The pole recursion closes inside one window. The centre frequency follows a
-// phase-gradient LMS rule, and an iterative CORDIC that takes one step per
-// window cycle turns it into new coefficients every sixth window.
+// filter and its frequency loop moves only in a fixed cycle of a window or of
+// the two cycles after it, so the result depends on the sample sequence and
+// never on the gaps between samples. Four multipliers are shared across the
+// window: the pole products in its first cycle, the zero products in its
+// second, and the gradient and input power products in its third. The centre
+// frequency follows a phase-gradient LMS rule, and an iterative CORDIC that
+// takes one step per window cycle turns it into new coefficients every sixth
+// window.
 module gnl_imit_notch
   import gnl_pkg::*;
 (
@@ -34,11 +37,16 @@ module gnl_imit_notch
   localparam int unsigned HALF_W = 25;
   localparam int unsigned PROD_W = 34;
   localparam int unsigned SUM_W = 36;
+  localparam int unsigned SQ_W = 12;
+  localparam int unsigned SQ_HALF_W = 21;
   localparam int unsigned W_W = 32;
   localparam int unsigned CORDIC_W = 20;
   localparam int unsigned ANGLE_W = 24;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned FRAME_W = 5;
+  localparam int unsigned FRAME_ROUND = 0;
+  localparam int unsigned FRAME_REFRESH = 1;
+  localparam int unsigned FRAME_LOAD = 2;
   localparam int unsigned FRAME_LAST = 17;
   localparam int unsigned POWER_W = 32;
   localparam int unsigned POWER_LOG2 = 10;
@@ -51,25 +59,27 @@ module gnl_imit_notch
   localparam logic signed [CORDIC_W-1:0] CORDIC_X0 = 20'sd159188;
   localparam logic signed [SUM_W-1:0] HALF_LSB = SUM_W'(1) <<< (C_FRAC - 1);
 
-  // Products of one window
+  // Shared multipliers and their products in each window cycle
+  //   M_RR: c_re y_re, z0_re x_re, y_re vg_im
+  //   M_II: c_im y_im, z0_im x_im, y_im vg_re
+  //   M_RI: c_re y_im, z0_re x_im, (x_re >> 4)^2
+  //   M_IR: c_im y_re, z0_im x_re, (x_im >> 4)^2
   typedef enum int unsigned {
-    ZR_XR,
-    ZI_XI,
-    ZR_XI,
-    ZI_XR,
-    CR_YR,
-    CI_YI,
-    CR_YI,
-    CI_YR,
-    YR_VI,
-    YI_VR,
-    NUM_PROD
-  } prod_e;
+    M_RR,
+    M_II,
+    M_RI,
+    M_IR,
+    NUM_MUL
+  } mul_e;
 
-  // Squares for the power estimates
+  typedef enum logic [1:0] {
+    SLOT_POLE,
+    SLOT_ZERO,
+    SLOT_GRAD
+  } slot_e;
+
+  // Output power squares
   typedef enum int unsigned {
-    SQ_XR,
-    SQ_XI,
     SQ_YR,
     SQ_YI,
     NUM_SQ
@@ -122,18 +132,21 @@ module gnl_imit_notch
     return index;
   endfunction
 
-  // Window phases
+  // Window phases, then the two cycles after the window
   logic phase1_r;
   logic phase2_r;
+  logic out_valid_r;
   logic window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase1_r <= 1'b0;
-      phase2_r <= 1'b0;
+      phase1_r    <= 1'b0;
+      phase2_r    <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      phase1_r <= i_valid;
-      phase2_r <= phase1_r;
+      phase1_r    <= i_valid;
+      phase2_r    <= phase1_r;
+      out_valid_r <= phase2_r;
     end
   end
 
@@ -152,7 +165,6 @@ module gnl_imit_notch
   logic signed [X_W-1:0] y_im_r;
   logic signed [X_W-1:0] out_re_r;
   logic signed [X_W-1:0] out_im_r;
-  logic                  out_valid_r;
   logic        [W_W-1:0] step_r;
   logic        [W_W-1:0] w_r;
   logic        [W_W-1:0] w_nxt;
@@ -162,75 +174,134 @@ module gnl_imit_notch
   logic signed [C_W-1:0] c_re_r;
   logic signed [C_W-1:0] c_im_r;
 
-  // Multiplier operands
-  logic signed [C_W-1:0] mul_a       [NUM_PROD];
-  logic signed [V_W-1:0] mul_b       [NUM_PROD];
-  logic signed [V_W-1:0] x_re_ext;
-  logic signed [V_W-1:0] x_im_ext;
-  logic signed [V_W-1:0] y_re_ext;
-  logic signed [V_W-1:0] y_im_ext;
+  // Operand select
+  slot_e                 slot;
+  logic signed [C_W-1:0] mul_a        [NUM_MUL];
+  logic signed [V_W-1:0] mul_b        [NUM_MUL];
+  logic signed [C_W-1:0] x_re_quarter;
+  logic signed [C_W-1:0] x_im_quarter;
 
-  assign x_re_ext = V_W'(i_re);
-  assign x_im_ext = V_W'(i_im);
-  assign y_re_ext = V_W'(y_re_r);
-  assign y_im_ext = V_W'(y_im_r);
+  assign x_re_quarter = x_re_r >>> 4;
+  assign x_im_quarter = x_im_r >>> 4;
 
   always_comb begin
-    mul_a[ZR_XR] = z0_re_r;
-    mul_b[ZR_XR] = x_re_ext;
-    mul_a[ZI_XI] = z0_im_r;
-    mul_b[ZI_XI] = x_im_ext;
-    mul_a[ZR_XI] = z0_re_r;
-    mul_b[ZR_XI] = x_im_ext;
-    mul_a[ZI_XR] = z0_im_r;
-    mul_b[ZI_XR] = x_re_ext;
-    mul_a[CR_YR] = c_re_r;
-    mul_b[CR_YR] = y_re_ext;
-    mul_a[CI_YI] = c_im_r;
-    mul_b[CI_YI] = y_im_ext;
-    mul_a[CR_YI] = c_re_r;
-    mul_b[CR_YI] = y_im_ext;
-    mul_a[CI_YR] = c_im_r;
-    mul_b[CI_YR] = y_re_ext;
-    mul_a[YR_VI] = y_re_r;
-    mul_b[YR_VI] = vg_im_r;
-    mul_a[YI_VR] = y_im_r;
-    mul_b[YI_VR] = vg_re_r;
+    if (i_valid) begin
+      slot = SLOT_POLE;
+    end else if (phase1_r) begin
+      slot = SLOT_ZERO;
+    end else begin
+      slot = SLOT_GRAD;
+    end
   end
 
-  // Multiply, first cycle of the window
-  logic signed [HALF_W-1:0] hi_r  [NUM_PROD];
-  logic signed [HALF_W-1:0] lo_r  [NUM_PROD];
-  logic signed [PROD_W-1:0] prod_r[NUM_PROD];
+  always_comb begin
+    case (slot)
+      SLOT_POLE: begin
+        mul_a[M_RR] = c_re_r;
+        mul_b[M_RR] = V_W'(y_re_r);
+        mul_a[M_II] = c_im_r;
+        mul_b[M_II] = V_W'(y_im_r);
+        mul_a[M_RI] = c_re_r;
+        mul_b[M_RI] = V_W'(y_im_r);
+        mul_a[M_IR] = c_im_r;
+        mul_b[M_IR] = V_W'(y_re_r);
+      end
+      SLOT_ZERO: begin
+        mul_a[M_RR] = z0_re_r;
+        mul_b[M_RR] = V_W'(x_re_r);
+        mul_a[M_II] = z0_im_r;
+        mul_b[M_II] = V_W'(x_im_r);
+        mul_a[M_RI] = z0_re_r;
+        mul_b[M_RI] = V_W'(x_im_r);
+        mul_a[M_IR] = z0_im_r;
+        mul_b[M_IR] = V_W'(x_re_r);
+      end
+      default: begin
+        mul_a[M_RR] = y_re_r;
+        mul_b[M_RR] = vg_im_r;
+        mul_a[M_II] = y_im_r;
+        mul_b[M_II] = vg_re_r;
+        mul_a[M_RI] = x_re_quarter;
+        mul_b[M_RI] = V_W'(x_re_quarter);
+        mul_a[M_IR] = x_im_quarter;
+        mul_b[M_IR] = V_W'(x_im_quarter);
+      end
+    endcase
+  end
+
+  // Multiply, first stage in the issuing cycle
+  logic signed [HALF_W-1:0] hi_r  [NUM_MUL];
+  logic signed [HALF_W-1:0] lo_r  [NUM_MUL];
+  logic signed [PROD_W-1:0] prod_r[NUM_MUL];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < NUM_PROD; k++) begin
+      for (int k = 0; k < NUM_MUL; k++) begin
         hi_r[k] <= '0;
         lo_r[k] <= '0;
       end
-    end else if (i_valid) begin
-      for (int k = 0; k < NUM_PROD; k++) begin
+    end else if (window) begin
+      for (int k = 0; k < NUM_MUL; k++) begin
         hi_r[k] <= half_hi(mul_a[k], mul_b[k][V_W-1:8]);
         lo_r[k] <= half_lo(mul_a[k], mul_b[k][7:0]);
       end
     end
   end
 
-  // Multiply, second cycle
+  // Multiply, second stage in the cycle after
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < NUM_PROD; k++) begin
+      for (int k = 0; k < NUM_MUL; k++) begin
         prod_r[k] <= '0;
       end
-    end else if (phase1_r) begin
-      for (int k = 0; k < NUM_PROD; k++) begin
+    end else if (phase1_r || phase2_r || out_valid_r) begin
+      for (int k = 0; k < NUM_MUL; k++) begin
         prod_r[k] <= (PROD_W'(hi_r[k]) <<< 8) + PROD_W'(lo_r[k]);
       end
     end
   end
 
-  // Zero path and frequency word, first cycle
+  // Input, first cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_re_r <= '0;
+      x_im_r <= '0;
+    end else if (i_valid) begin
+      x_re_r <= i_re;
+      x_im_r <= i_im;
+    end
+  end
+
+  // Zero path, second cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u_re_r <= '0;
+      u_im_r <= '0;
+    end else if (phase1_r) begin
+      u_re_r <= U_W'(x_re_r) - U_W'(v_re_r);
+      u_im_r <= U_W'(x_im_r) - U_W'(v_im_r);
+    end
+  end
+
+  // Recursion and frequency word, third cycle
+  logic signed [SUM_W-1:0] y_re_sum;
+  logic signed [SUM_W-1:0] y_im_sum;
+  logic signed [  X_W-1:0] y_re_nxt;
+  logic signed [  X_W-1:0] y_im_nxt;
+
+  // The pole sum has three operands, which synthesis builds as one carry-save
+  // row ahead of the adder. The rounding constant rides in the low bits of u.
+  always_comb begin
+    y_re_sum = ((SUM_W'(u_re_r) <<< C_FRAC) | HALF_LSB) + SUM_W'(prod_r[M_RR])
+             - SUM_W'(prod_r[M_II]);
+    y_im_sum = ((SUM_W'(u_im_r) <<< C_FRAC) | HALF_LSB) + SUM_W'(prod_r[M_RI])
+             + SUM_W'(prod_r[M_IR]);
+    y_re_nxt = saturate(y_re_sum >>> C_FRAC);
+    y_im_nxt = saturate(y_im_sum >>> C_FRAC);
+  end
+
+  // The step of sample n - 2 lands in the cycle after the window of sample
+  // n - 1, so the word is replaced in the third cycle of sample n's window.
   always_comb begin
     if (first_r || !i_en || !i_track) begin
       w_nxt = {i_freq_init, 16'h0000};
@@ -241,80 +312,47 @@ module gnl_imit_notch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      x_re_r  <= '0;
-      x_im_r  <= '0;
-      u_re_r  <= '0;
-      u_im_r  <= '0;
-      w_r     <= '0;
-      first_r <= 1'b1;
-    end else if (i_valid) begin
-      x_re_r  <= i_re;
-      x_im_r  <= i_im;
-      u_re_r  <= U_W'(i_re) - U_W'(v_re_r);
-      u_im_r  <= U_W'(i_im) - U_W'(v_im_r);
-      w_r     <= w_nxt;
-      first_r <= 1'b0;
-    end
-  end
-
-  // Recursion and gradient, third cycle
-  logic signed [SUM_W-1:0] v_re_sum;
-  logic signed [SUM_W-1:0] v_im_sum;
-  logic signed [SUM_W-1:0] y_re_sum;
-  logic signed [SUM_W-1:0] y_im_sum;
-  logic signed [SUM_W-1:0] grad_sum;
-  logic signed [  X_W-1:0] y_re_nxt;
-  logic signed [  X_W-1:0] y_im_nxt;
-
-  // The pole sum has three operands, which synthesis builds as one carry-save
-  // row ahead of the adder. The rounding constant rides in the low bits of u.
-  always_comb begin
-    v_re_sum = SUM_W'(prod_r[ZR_XR]) - SUM_W'(prod_r[ZI_XI]) + HALF_LSB;
-    v_im_sum = SUM_W'(prod_r[ZR_XI]) + SUM_W'(prod_r[ZI_XR]) + HALF_LSB;
-    y_re_sum = ((SUM_W'(u_re_r) <<< C_FRAC) | HALF_LSB) + SUM_W'(prod_r[CR_YR])
-             - SUM_W'(prod_r[CI_YI]);
-    y_im_sum = ((SUM_W'(u_im_r) <<< C_FRAC) | HALF_LSB) + SUM_W'(prod_r[CR_YI])
-             + SUM_W'(prod_r[CI_YR]);
-    grad_sum = SUM_W'(prod_r[YR_VI]) - SUM_W'(prod_r[YI_VR]);
-    y_re_nxt = saturate(y_re_sum >>> C_FRAC);
-    y_im_nxt = saturate(y_im_sum >>> C_FRAC);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v_re_r   <= '0;
-      v_im_r   <= '0;
-      vg_re_r  <= '0;
-      vg_im_r  <= '0;
       y_re_r   <= '0;
       y_im_r   <= '0;
-      step_r   <= '0;
       out_re_r <= '0;
       out_im_r <= '0;
+      w_r      <= '0;
+      first_r  <= 1'b1;
     end else if (phase2_r) begin
-      v_re_r   <= V_W'(v_re_sum >>> C_FRAC);
-      v_im_r   <= V_W'(v_im_sum >>> C_FRAC);
-      vg_re_r  <= v_re_r;
-      vg_im_r  <= v_im_r;
       y_re_r   <= y_re_nxt;
       y_im_r   <= y_im_nxt;
-      step_r   <= W_W'(grad_sum >>> i_mu_log2);
       out_re_r <= i_en ? y_re_nxt : x_re_r;
       out_im_r <= i_en ? y_im_nxt : x_im_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= phase2_r;
+      w_r      <= w_nxt;
+      first_r  <= 1'b0;
     end
   end
 
   assign o_valid = out_valid_r;
   assign o_re    = out_re_r;
   assign o_im    = out_im_r;
+  assign o_freq  = w_r[W_W-1:W_W-NOTCH_F_W];
+
+  // Next zero term, cycle after the window
+  logic signed [SUM_W-1:0] v_re_sum;
+  logic signed [SUM_W-1:0] v_im_sum;
+
+  assign v_re_sum = SUM_W'(prod_r[M_RR]) - SUM_W'(prod_r[M_II]) + HALF_LSB;
+  assign v_im_sum = SUM_W'(prod_r[M_RI]) + SUM_W'(prod_r[M_IR]) + HALF_LSB;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v_re_r  <= '0;
+      v_im_r  <= '0;
+      vg_re_r <= '0;
+      vg_im_r <= '0;
+    end else if (out_valid_r) begin
+      v_re_r  <= V_W'(v_re_sum >>> C_FRAC);
+      v_im_r  <= V_W'(v_im_sum >>> C_FRAC);
+      vg_re_r <= v_re_r;
+      vg_im_r <= v_im_r;
+    end
+  end
 
   // CORDIC frame of six windows
   logic        [ FRAME_W-1:0] frame_r;
@@ -330,13 +368,15 @@ module gnl_imit_notch
   logic signed [     C_W-1:0] cx_round;
   logic signed [     C_W-1:0] cy_round;
   logic        [         3:0] rho_shift;
+  logic                       angle_high;
 
-  assign step_index = STEP_W'(frame_r - FRAME_W'(1));
+  assign step_index = STEP_W'(frame_r - FRAME_W'(FRAME_LOAD));
   assign cx_shift   = cx_r >>> step_index;
   assign cy_shift   = cy_r >>> step_index;
   assign atan_value = $signed(atan_step(step_index));
   assign cx_round   = C_W'((cx_r + CORDIC_W'(8)) >>> 4);
   assign cy_round   = C_W'((cy_r + CORDIC_W'(8)) >>> 4);
+  assign angle_high = w_nxt[W_W-3];
 
   always_comb begin
     if (i_rho_log2 < 4'(RHO_MIN)) begin
@@ -363,34 +403,39 @@ module gnl_imit_notch
     end else if (window) begin
       frame_r <= (frame_r == FRAME_W'(FRAME_LAST)) ? '0 : frame_r + FRAME_W'(1);
 
-      if (frame_r == '0) begin
-        // Coefficients from the last frame, new angle in
+      if (frame_r == FRAME_W'(FRAME_ROUND)) begin
+        zn_re_r <= cx_round;
+        zn_im_r <= cy_round;
+      end else if (frame_r == FRAME_W'(FRAME_REFRESH)) begin
+        // After this frame's pole and zero products have read them
         z0_re_r <= zn_re_r;
         z0_im_r <= zn_im_r;
         c_re_r  <= zn_re_r - (zn_re_r >>> rho_shift);
         c_im_r  <= zn_im_r - (zn_im_r >>> rho_shift);
-        cz_r    <= $signed({2'b00, w_nxt[W_W-3:W_W-16], 8'h00});
+      end else if (frame_r == FRAME_W'(FRAME_LOAD)) begin
+        // The angle starts non-negative, so iteration 0 always turns the
+        // quadrant's start vector by +45 degrees and is folded in here.
+        // Taking 2^21 off the angle only sets bits 23 to 21 to the inverse of
+        // its bit 21, which keeps the frequency subtract alone in this cycle.
+        cz_r <= $signed({{3{~angle_high}}, w_nxt[W_W-4:W_W-16], 8'h00});
         case (w_nxt[W_W-1:W_W-2])
           2'd0: begin
             cx_r <= CORDIC_X0;
-            cy_r <= '0;
+            cy_r <= CORDIC_X0;
           end
           2'd1: begin
-            cx_r <= '0;
+            cx_r <= -CORDIC_X0;
             cy_r <= CORDIC_X0;
           end
           2'd2: begin
             cx_r <= -CORDIC_X0;
-            cy_r <= '0;
+            cy_r <= -CORDIC_X0;
           end
           default: begin
-            cx_r <= '0;
+            cx_r <= CORDIC_X0;
             cy_r <= -CORDIC_X0;
           end
         endcase
-      end else if (frame_r == FRAME_W'(FRAME_LAST)) begin
-        zn_re_r <= cx_round;
-        zn_im_r <= cy_round;
       end else if (cz_r >= 0) begin
         cx_r <= cx_r - cy_shift;
         cy_r <= cy_r + cx_shift;
@@ -403,14 +448,16 @@ module gnl_imit_notch
     end
   end
 
-  assign o_freq = w_r[W_W-1:W_W-NOTCH_F_W];
-
   // Power estimates and depth, after each output
   logic        [DEPTH_STAGES-1:0] stage_r;
-  logic signed [      HALF_W-1:0] sq_hi_r      [NUM_SQ];
-  logic signed [      HALF_W-1:0] sq_lo_r      [NUM_SQ];
-  logic signed [      PROD_W-1:0] sq_r         [NUM_SQ];
-  logic signed [         C_W-1:0] sq_operand   [NUM_SQ];
+  logic signed [        SQ_W-1:0] sq_operand   [NUM_SQ];
+  logic signed [   SQ_HALF_W-1:0] sq_hi_r      [NUM_SQ];
+  logic signed [   SQ_HALF_W-1:0] sq_lo_r      [NUM_SQ];
+  logic signed [      PROD_W-1:0] in_sq_re_r;
+  logic signed [      PROD_W-1:0] in_sq_im_r;
+  logic signed [      PROD_W-1:0] out_sq_re_r;
+  logic signed [      PROD_W-1:0] out_sq_im_r;
+  logic signed [       SUM_W-1:0] grad_sum;
   logic        [     POWER_W-1:0] in_sample_r;
   logic        [     POWER_W-1:0] out_sample_r;
   logic signed [       POWER_W:0] in_delta_r;
@@ -425,10 +472,11 @@ module gnl_imit_notch
   logic        [             7:0] in_mant;
   logic        [             7:0] out_mant;
 
-  assign sq_operand[SQ_XR] = C_W'(x_re_r >>> 4);
-  assign sq_operand[SQ_XI] = C_W'(x_im_r >>> 4);
-  assign sq_operand[SQ_YR] = C_W'(out_re_r >>> 4);
-  assign sq_operand[SQ_YI] = C_W'(out_im_r >>> 4);
+  assign sq_operand[SQ_YR] = SQ_W'(out_re_r >>> 4);
+  assign sq_operand[SQ_YI] = SQ_W'(out_im_r >>> 4);
+
+  // Gradient of the previous sample from the third-cycle products
+  assign grad_sum = SUM_W'(prod_r[M_RR]) - SUM_W'(prod_r[M_II]);
 
   // Eight bits below the leading one
   assign in_mant = 8'((in_power_r << (MSB_W'(POWER_W - 1) - in_msb_r)) >> (POWER_W - 9));
@@ -444,11 +492,22 @@ module gnl_imit_notch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (stage_r[0]) begin
+      step_r <= W_W'(grad_sum >>> i_mu_log2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int k = 0; k < NUM_SQ; k++) begin
         sq_hi_r[k] <= '0;
         sq_lo_r[k] <= '0;
-        sq_r[k]    <= '0;
       end
+      in_sq_re_r   <= '0;
+      in_sq_im_r   <= '0;
+      out_sq_re_r  <= '0;
+      out_sq_im_r  <= '0;
       in_sample_r  <= '0;
       out_sample_r <= '0;
       in_delta_r   <= '0;
@@ -461,22 +520,24 @@ module gnl_imit_notch
       out_log_r    <= '0;
       depth_r      <= '0;
     end else begin
+      // Output squares have their own small multipliers, split at bit 8
       if (out_valid_r) begin
         for (int k = 0; k < NUM_SQ; k++) begin
-          sq_hi_r[k] <= half_hi(sq_operand[k], {sq_operand[k][C_W-1], sq_operand[k][C_W-1:8]});
-          sq_lo_r[k] <= half_lo(sq_operand[k], sq_operand[k][7:0]);
+          sq_hi_r[k] <= SQ_HALF_W'(sq_operand[k]) * SQ_HALF_W'($signed(sq_operand[k][SQ_W-1:8]));
+          sq_lo_r[k] <= SQ_HALF_W'(sq_operand[k]) * SQ_HALF_W'($signed({1'b0, sq_operand[k][7:0]}));
         end
       end
 
       if (stage_r[0]) begin
-        for (int k = 0; k < NUM_SQ; k++) begin
-          sq_r[k] <= (PROD_W'(sq_hi_r[k]) <<< 8) + PROD_W'(sq_lo_r[k]);
-        end
+        in_sq_re_r  <= prod_r[M_RI];
+        in_sq_im_r  <= prod_r[M_IR];
+        out_sq_re_r <= (PROD_W'(sq_hi_r[SQ_YR]) <<< 8) + PROD_W'(sq_lo_r[SQ_YR]);
+        out_sq_im_r <= (PROD_W'(sq_hi_r[SQ_YI]) <<< 8) + PROD_W'(sq_lo_r[SQ_YI]);
       end
 
       if (stage_r[1]) begin
-        in_sample_r  <= POWER_W'((sq_r[SQ_XR] + sq_r[SQ_XI]) >>> 2);
-        out_sample_r <= POWER_W'((sq_r[SQ_YR] + sq_r[SQ_YI]) >>> 2);
+        in_sample_r  <= POWER_W'((in_sq_re_r + in_sq_im_r) >>> 2);
+        out_sample_r <= POWER_W'((out_sq_re_r + out_sq_im_r) >>> 2);
       end
 
       if (stage_r[2]) begin
@@ -515,6 +576,14 @@ module gnl_imit_notch
   // A CORDIC frame starts on the first cycle of a window
   a_frame_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window && frame_r == '0 |-> i_valid);
+
+  // The zero products are summed before the next window's zero slot
+  a_zero_sum_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> !phase1_r && !phase2_r);
+
+  // The step lands before the next window replaces the frequency word
+  a_step_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r[0] |-> !phase2_r);
 
   // The power pipeline never overlaps its own update
   a_power_gap :
