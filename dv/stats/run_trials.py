@@ -147,6 +147,7 @@ def circular_gap(a, b, size):
 def detection(truths, rows, label):
     bins = 2 * sig.CODE_CHIPS
     hits = 0
+    false_verified = 0
     lines = []
     for truth in truths:
         row = rows.get(truth["trial"])
@@ -158,21 +159,31 @@ def detection(truths, rows, label):
         hit = (peak is not None and circular_gap(peak[0], code_true, bins) <= 1
                and abs(peak[1] - dopp_true) <= 1)
         hits += hit
+        false_verified += peak is not None and not hit
+        outcome = "hit" if hit else "MISS" if peak is None else "MISS false verified"
         lines.append(f"{truth['trial']:4d} prn {truth['prn']:2d} bin {truth['code_bin']:7.1f} "
                      f"dopp {truth['dopp_bin']:6.1f} -> status {row['status']} peak {peak} "
-                     f"peaks_verified {row['peaks_verified']} cycles {row['cycles']} "
-                     f"{'hit' if hit else 'MISS'}")
+                     f"peaks_verified {row['peaks_verified']} cycles {row['cycles']} {outcome}")
     pathlib.Path("trials.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
-        if line.endswith("MISS"):
+        if "MISS" in line:
             print(line)
     rate = hits / len(truths)
     cycles = [rows[t["trial"]]["cycles"] for t in truths]
     ok = rate >= DETECTION_TARGET
     print(f"{label}: detection {hits}/{len(truths)} = {100 * rate:.1f}% (target >= 90%), "
+          f"false peaks verified {false_verified}/{len(truths)}, "
           f"cycles per PRN mean {np.mean(cycles):.0f} max {max(cycles)} (target <= {CYCLE_TARGET}): "
           f"{'pass' if ok else 'MISS'}")
     return ok, rate
+
+
+def snapshot_offset(trial):
+    """Power of a snapshot's mean against its variance in dB. An offset repeats in every millisecond
+    and correlates with the code like a weak signal, so verification cannot reject it."""
+    levels = sig.snapshot_levels(sig.read_snapshot(f"snap_{trial:04d}.hex"))
+    mean = levels.mean()
+    return 10 * math.log10(max(abs(mean) ** 2, 1e-12) / np.var(levels))
 
 
 def snapshot_truth(truths):
@@ -251,6 +262,8 @@ def main():
     depth = [int(t["fe"]["notch_depth"].split()[0]) for t in truths]
     blanked = [int(t["fe"]["blank_count"]) for t in truths]
     print(f"notch 0 depth mean {np.mean(depth) * 0.01176:.1f} dB, blanked samples mean {np.mean(blanked):.0f}")
+    offset = [snapshot_offset(t["trial"]) for t in truths]
+    print(f"snapshot DC power against the rest, mean {np.mean(offset):.1f} dB, worst {max(offset):.1f} dB")
     return 0 if ok else 1
 
 
