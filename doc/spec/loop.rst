@@ -5,7 +5,7 @@ gnl_loop closes the carrier and code loops of every tracking channel. It is a
 small programmable engine: a sequencer walks a hand-written table of
 micro-operations, one per cycle, on a 48-bit fixed-point datapath with a
 pipelined multiplier, a CORDIC unit, an iterative divider and a base-2
-logarithm. Each channel keeps 32 state words of 48 bits in a one-port RAM.
+logarithm. Each channel keeps 40 state words of 48 bits in a one-port RAM.
 The engine runs one task at a time. A task is one of five programs in the
 table (update, reinit, hand-off, seed, status), and it loads the channel's
 state words it needs, computes, stores them back and fires its outputs.
@@ -253,6 +253,29 @@ Channel state
    * - 31
      - ``lastsc``
      - low 48 bits of the last dump's ``sc``
+   * - 32
+     - ``acc``
+     - third PLL integrator, in ``freq`` units times ``2^6``
+   * - 33
+     - ``pavg``
+     - filtered prompt power ``I^2 + Q^2``
+   * - 34
+     - ``npow``
+     - dumps in ``pavg``, up to 64
+   * - 35
+     - ``amp``
+     - prompt amplitude, square root of the signal power, in tap units
+   * - 36
+     - ``fll``
+     - bit 0 FLL assist wanted, bit 1 lock seen
+   * - 37
+     - ``lastfrac``
+     - code fraction of the last dump (``dump.code_frac``)
+   * - 38
+     - ``nhs``
+     - signs of the last 20 prompts, newest in bit 0
+
+Word 39 is not used.
 
 Units and conventions
 ---------------------
@@ -281,26 +304,54 @@ each task, so a change takes effect from the next dump.
    * - ``pll_k1``
      - PLL proportional gain, rate units per ``2^-16`` cycle of phase error, times ``2^12``
    * - ``pll_k2``
-     - PLL integral gain into ``freq``, per ``2^-16`` cycle, times ``2^12``
+     - PLL integral gain into ``freq``, per ``2^-16`` cycle, times ``2^12``. The
+       third integrator gain is ``pll_k2 / 64``.
    * - ``fll_k1``
      - FLL gain into ``freq``, per ``2^-16`` cycle per millisecond, times ``2^4``
    * - ``fll_en``
-     - FLL assist on
+     - FLL assist allowed (see the FLL hand-over below)
    * - ``dll_k1``
-     - DLL gain, code rate units per ``2^-16`` of discriminator, times ``2^12``
+     - DLL gain, code rate units per ``2^-16`` chip of discriminator, times ``2^10``
    * - ``alpha_log2``
      - ``k`` of the alpha trackers, pole ``1 - 2^-k``
    * - ``lock_thresh``
      - lock threshold on ``lockm`` (``2^16`` is a perfect lock)
 
 Gains follow from the noise bandwidths. With ``R = 2^32 / fs`` rate units per
-Hz, a second-order PLL of bandwidth ``Bn`` (``w0 = Bn / 0.53``) has
-``pll_k1 = 1.414 w0 R / 16`` and ``pll_k2 = 16 w0^2 T R`` with ``T = 1 ms``.
-A first-order FLL of bandwidth ``Bf`` has ``fll_k1 = 62500 Bf T R``. A
-first-order DLL with an E-L spacing of one chip has a discriminator slope of
-about 4 per chip, and for bandwidth ``Bd`` we use ``dll_k1 = 2^28 Bd T / N``,
-``N`` being the samples per millisecond. At L1 with 15, 5 and 1 Hz this gives
-2625, 13452, 1312 and 66.
+Hz and ``T = 1 ms``, the PLL is a third-order loop of bandwidth ``Bn``
+(``w0 = Bn / 0.7845``) with ``pll_k1 = 2.4 w0 R / 16`` and
+``pll_k2 = 17.6 w0^2 T R``. Its third integrator takes ``pll_k2 / 64`` per
+millisecond, which is the textbook ``w0^3`` at ``Bn = 13.5 Hz`` and stays
+stable for ``Bn`` of 6 Hz and more. A first-order FLL of bandwidth ``Bf`` has
+``fll_k1 = Bf R / 4``. The DLL is first order, its discriminator has a slope of
+one per chip for an E-L spacing of one chip, and for bandwidth ``Bd`` we use
+``dll_k1 = 2^28 Bd T / N``, ``N`` being the samples per millisecond.
+
+The host default is the FLL-assisted L1 loop with an 18 Hz PLL, a 5 Hz FLL and
+a 1 Hz DLL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+   * - ``pll_k1``
+     - 3612
+   * - ``pll_k2``
+     - 9725
+   * - ``fll_k1``
+     - 1312
+   * - ``fll_en``
+     - 1
+   * - ``dll_k1``
+     - 66
+   * - ``alpha_log2``
+     - 5
+   * - ``lock_thresh``
+     - 32768
+
+An L5 channel (``R`` five times smaller, ``N = 20460``) needs its own gains,
+which the host writes.
 
 Update program
 --------------
@@ -317,21 +368,72 @@ update goes out. The correlation record still goes out, with ``locked(c)`` and
 ``c.cn0``. Generations compare for equality, so the 4-bit wrap does not
 matter.
 
+Signal power and amplitude
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both loops are normalized by the prompt's signal power with the noise taken
+out, so their gains do not change with C/N0.
+
+.. code-block:: text
+
+   pp = mul(I[3], I[3], 0) + mul(Q[3], Q[3], 0)
+   c.npow = min(c.npow + 1, 64)
+   sh = min(log2(c.npow) >> 16, 6)
+   c.pavg = c.pavg + ((pp - c.pavg) >> sh)
+   nz = NZ << 8                 NZ = 4564403 (L1) or 20817815 (L5)
+   s  = max(c.pavg - nz, nz >> 2)
+   a2 = mul(c.amp, c.amp, 0)
+   c.amp = c.amp + mul(c.amp, div(s - a2, a2 << 1), 16)
+
+``pavg`` is a running mean over the first 64 dumps after a reinit and then a
+filter with a pole of ``1 - 2^-6``. ``nz`` is the expected noise power
+``E[I^2 + Q^2]`` of one tap over one millisecond, so ``s`` is the signal power
+``A^2`` of the prompt. The floor ``nz / 4`` (about 24 dB-Hz) bounds the loop
+gains when the signal fades. ``amp`` follows ``sqrt(s)`` by one Newton step per
+dump on the relative error, which the divider limits to a doubling or a
+halving. It starts at 4096 after a reinit and reaches the amplitude of a
+30 dB-Hz signal in four dumps. Every value in these lines is evaluated in the
+order written, each with the new values of the lines above it.
+
+The level loop of the requantizer holds 7.87% of the values in the outer
+levels, so a sample component has a mean square of 11.209 in level units. The
+carrier table multiplies that by 54.125 (the mean of ``COS^2 + SIN^2``) and the
+chip factor by 235.3 at L1 and 214.7 at L5 (the mean of ``h^2``, which is 256
+except at a changing chip edge inside the sample, a quarter or half of the
+samples times one half). Over 4,092 or 20,460 samples and two components that
+gives ``1.1685e9`` and ``5.3294e9``, stored as ``NZ`` in units of ``2^8``.
+
 Carrier loop
 ~~~~~~~~~~~~
 
 .. code-block:: text
 
-   (ep, mp) = atan(I[3], Q[3])
+   (-, mp) = atan(I[3], Q[3])
+   qs = (I[3] < 0) ? -Q[3] : Q[3]
+   ep = mul(div(qs, c.amp << 1), 20861, 16)
    cross = mul(c.pi, Q[3], 0) - mul(c.pq, I[3], 0)
    dot   = mul(c.pi, I[3], 0) + mul(c.pq, Q[3], 0)
    (ef, -) = atan(dot, cross)
-   c.freq = (c.freq + mul(g.pll_k2, ep, 12)) + (g.fll_en ? mul(g.fll_k1, ef, 4) : 0)
+   fon = g.fll_en and (c.fll & 1) and (c.npow >= 16) and (c.pavg > ((nz << 3) - nz))
+   t2 = mul(g.pll_k2, ep, 12)
+   c.acc = fon ? c.acc : c.acc + t2
+   c.freq = ((c.freq + t2) + (c.acc >> 6)) + (fon ? mul(g.fll_k1, ef, 4) : 0)
    r = sat((c.freq >> 8) + mul(g.pll_k1, ep, 12), 32)
    c.rate = r
 
-``atan`` folds into the right half plane, so both discriminators ignore data
-bit flips. After a reinit the previous prompt is zero and ``ef`` is 0.
+The phase discriminator is the decision-directed ``Q sign(I) / A``. The
+divider returns ``qs / 2A`` in ``2^-16`` units, limited to plus or minus one,
+and ``20861 = round(2^16 / pi)`` turns it into ``2^-16`` cycle, so ``ep`` is
+the phase error in cycles with a slope of one at any C/N0 and a limit of two
+radians. At 30 dB-Hz its noise for the same slope is about 20% below that of
+the two-quadrant arctangent, whose slope also falls to about 0.6 there. Both
+``qs`` and ``ef`` ignore data bit flips (``atan`` folds into the right half
+plane). After a reinit the previous prompt is zero and ``ef`` is 0. The
+magnitude ``mp`` feeds the half-cycle check.
+
+``acc`` makes the PLL third order, so a constant Doppler rate (20 Hz/s) leaves
+no static phase error. While the FLL assist runs, ``acc`` holds its value,
+because a phase error that rotates during pull-in would only wind it up.
 
 Code loop
 ~~~~~~~~~
@@ -340,24 +442,45 @@ Code loop
 
    pe = mul(I[2], I[2], 0) + mul(Q[2], Q[2], 0)
    pl = mul(I[4], I[4], 0) + mul(Q[4], Q[4], 0)
-   D  = div(pe - pl, pe + pl)
+   D  = div(pe - pl, s << 1)
    aid = mul(r, A, 37)        A = 89246074 (L1) or 1195121335 (L5)
-   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 12), 32)
+   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 10), 32)
    c.dlld = D
 
-``A`` is ``round(2^37 / 1540)`` or ``round(2^37 / 115)``, so ``aid`` is the
-carrier rate scaled to chips. The update sends ``(dump.ch, dump.gen, r mod
-2^32, code)``.
+For an E-L spacing of one chip ``pe - pl = 2 s e`` near the tracking point,
+``e`` being the code error in chips (positive when the replica lags), so ``D``
+is the code error in ``2^-16`` chip with a slope of one whatever the C/N0, up
+to the divider's limit of one chip. ``A`` is ``round(2^37 / 1540)`` or
+``round(2^37 / 115)``, so ``aid`` is the carrier rate scaled to chips. The
+update sends ``(dump.ch, dump.gen, r mod 2^32, code)``.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
 
-If ``locked(c)`` (before this dump), bit sync is not yet set, and the sign of
-``I[3]`` differs from the sign of ``c.pi`` (a value is negative when below
-zero), the counter for ``c.bin`` goes up by one. If it reaches 32, bit sync is
-declared with edge ``c.bin`` (``c.sync = 32 + c.bin``), and the block and
-half-bit sums (``si``, ``sq``, ``wbp``, ``hs``, ``hm``, ``ha``) are cleared
-before this dump is added to them.
+Before the checks below, the sign of ``I[3]`` is shifted into the history,
+``c.nhs = ((c.nhs << 1) + (I[3] < 0 ? 1 : 0)) & 0xFFFFF`` (a value is negative
+when below zero).
+
+On L1, if ``locked(c)`` (before this dump), bit sync is not yet set, and the
+sign of ``I[3]`` differs from the sign of ``c.pi``, the counter for ``c.bin``
+goes up by one. If it reaches 32, bit sync is declared with edge ``c.bin``
+(``c.sync = 32 + c.bin``), and the block and half-bit sums (``si``, ``sq``,
+``wbp``, ``hs``, ``hm``, ``ha``) are cleared before this dump is added to them.
+
+On L5 the pilot carries the NH20 code instead of data bits, so we look for the
+whole code in the sign history. If bit sync is not yet set and ``c.nhs``
+equals ``0x04D4E`` or ``0xFB2B1`` (the NH20 code
+ending with its last chip in bit 0, or its complement), the counter for
+``c.bin`` goes up by one. If it reaches 3, bit sync is declared with edge
+``e = (c.bin + 1) mod 20`` (``c.sync = 32 + e``). This dump was NH chip 19, so
+the six sums are cleared and the dump skips the block sums, the block end and
+the half-cycle check and goes on with the lock state (alpha trackers). The
+next dump is NH chip 0. Two different rotations of NH20 differ in at least 8
+of the 20 signs, so a false match needs 8 sign errors at once, and random
+signs match with a chance of ``2^-19`` per dump. The search does not wait for
+lock, because the block lock metric of an L5 channel stays low until the NH
+code is wiped off. A seeded L5 channel starts with bit sync and never
+searches.
 
 Position in the bit and NH wipe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -392,7 +515,30 @@ When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
            65535                     if den <= 0
            satu(mul(log2(num) - log2(den), 197283, 24) + 7680, 16)   otherwise
    c.lockm = c.lockm + ((lk - c.lockm) >> 2)
+   c.fll = 2                      if c.lockm > g.lock_thresh
+           3                      if (c.fll & 2) and c.lockm < (g.lock_thresh >> 1)
+           c.fll                  otherwise
    c.si = c.sq = c.wbp = 0
+
+FLL hand-over
+~~~~~~~~~~~~~
+
+The FLL assist pulls the frequency in after a start and after a loss of lock,
+and stays out while the PLL holds lock. Every reinit sets ``c.fll = 1``. The
+first block end whose lock metric passes ``lock_thresh`` takes the assist out
+(``c.fll = 2``). If the metric later falls below half the threshold, lock is
+taken as lost and the assist comes back (``c.fll = 3``) until the next lock.
+
+On top of that, ``fon`` lets the assist act only on a strong enough signal,
+with ``pavg`` above seven times the noise (``s`` above ``6 nz``, about
+38 dB-Hz) and at least 16 dumps in ``pavg``. A 1 ms frequency discriminator is
+almost pure noise at 30 dB-Hz. There even a 1 Hz assist kicks the NCO by
+half a hertz every millisecond, and in the floating-point model a 5 Hz assist
+that runs until the first lock slips three quarters of the runs. Below about
+38 dB-Hz the PLL therefore pulls in alone.
+
+C/N0 estimate
+~~~~~~~~~~~~~
 
 This is the narrow-band to wide-band power method with ``K = 20``:
 ``C/N0 = 10 log10((NP - 1) / (K - NP) / T)``, where ``197283`` is
@@ -438,7 +584,8 @@ Confirmation and bookkeeping
 If ``L`` and confirmation is pending (``c.conf`` bit 4), ``o_confirm`` fires
 with job ``c.conf mod 8`` and ``c.conf = 0``. Then
 ``c.bin = (c.bin + 1) mod 20``, ``c.pi, c.pq = I[3], Q[3]``,
-``c.lastsc = dump.sc mod 2^48``, and the correlation record goes out with
+``c.lastsc = dump.sc mod 2^48``, ``c.lastfrac = dump.code_frac``, and the
+correlation record goes out with
 ``L`` and ``c.cn0``.
 
 Reinit program
@@ -451,7 +598,8 @@ With ``rc``, ``kc`` the committed carrier and code rates (``rc`` signed 32-bit,
 
    c.gen = gen;  c.rate = rc;  c.freq = rc << 8
    c.cbase = kc - mul(rc, A, 37)
-   c.mu = -1, every other word zero, except:
+   c.mu = -1;  c.amp = 4096;  c.fll = 1
+   every other word zero, except:
    c.sync = (c.sync & 64) ? (c.sync & 63) : 0
    c.conf = (c.conf & 32) ? (16 + (c.conf & 7)) : 0
 
@@ -519,7 +667,7 @@ L5 code phase at the L1 epoch, ``|bias|`` below 5115 chips):
    a5 = mul(r5, 1195121335, 37);  k5 = 2^31 + a5
    E  = satu((sc mod 2^48) - c.lastsc, 28)      difference wraps at 48 bits
    j1 = mul(E >> 3, 859833141, 42) + 4
-   N0 = (((mul(j1, 10230, 0) << 16) - bias) << 1)
+   N0 = (((mul(j1, 10230, 0) << 16) - bias) << 1) - mul(c.lastfrac, 20, 16)
    X  = N0 - mul(N0 >> 16, a5, 15)
    ns = ((X + 131071) >> 17) << 1
    dl = (ns << 16) - X
@@ -528,7 +676,11 @@ L5 code phase at the L1 epoch, ``|bias|`` below 5115 chips):
    start_sc   = sc + ((ns << 1) - E)
 
 ``320728077`` is ``round(2^31 * 23 / 154)``: the carrier scales by 115/154 and
-the sample rate by 1/5. The start lies on an L5 pair (a multiple of 4 SC)
+the sample rate by 1/5. ``dump.sc`` is the first sample after the L1 epoch and
+``lastfrac`` its code fraction, below the code rate (under ``2^31``), so the
+epoch itself lay ``4 lastfrac / 2^32`` L1 samples, or ``20 lastfrac / 2^32``
+L5 samples, earlier. ``N0`` counts L5 samples times ``2^16`` from
+``lastsc``. The start lies on an L5 pair (a multiple of 4 SC)
 with the code at chip 0 and less than one chip of fraction.
 
 The NH phase comes from the L1 bit edge. With ``u = (c.bin - edge) mod 20``,
@@ -637,9 +789,15 @@ floating-point expectations.
 Limits
 ------
 
-* The seed takes the L1 code phase as zero at ``dump.sc``. gnl_trk places
-  ``dump.sc`` on the first sample after the epoch, so the seeded L5 code phase
-  can be up to one L1 sample (0.25 L1 chip, 2.5 L5 chips) early.
+* The seed takes the L1 code rate as exactly a quarter chip per sample when
+  it places the epoch before ``dump.sc``. The error is below ``10^-5`` sample.
+* The noise power ``NZ`` assumes the level loop's nominal outer share, no
+  blanking and a chip edge between differing chips in half of the chips.
+  Blanked samples lower the true noise, so ``s`` then reads low and both
+  loop gains rise, by a factor of about two when the blanked share of the
+  noise power equals the signal power.
+* The FLL assist is held off below about 38 dB-Hz, where the PLL pulls in
+  alone.
 * The hand-off treats the acquisition and tracking streams as having the same
   filter delay.
 * Bit sync is a race of 20 counters to 32 sign changes while locked. It is
