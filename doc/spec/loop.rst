@@ -263,7 +263,7 @@ Channel state
      - ``npow``
      - dumps in ``pavg``, up to 64
    * - 35
-     - ``amp``
+     - ``samp``
      - prompt amplitude, square root of the signal power, in tap units
    * - 36
      - ``fll``
@@ -382,14 +382,14 @@ out, so their gains do not change with C/N0.
    c.pavg = c.pavg + ((pp - c.pavg) >> sh)
    nz = NZ << 8                 NZ = 4564403 (L1) or 20817815 (L5)
    s  = max(c.pavg - nz, nz >> 2)
-   a2 = mul(c.amp, c.amp, 0)
-   c.amp = c.amp + mul(c.amp, div(s - a2, a2 << 1), 16)
+   a2 = mul(c.samp, c.samp, 0)
+   c.samp = c.samp + mul(c.samp, div(s - a2, a2 << 1), 16)
 
 ``pavg`` is a running mean over the first 64 dumps after a reinit and then a
 filter with a pole of ``1 - 2^-6``. ``nz`` is the expected noise power
 ``E[I^2 + Q^2]`` of one tap over one millisecond, so ``s`` is the signal power
 ``A^2`` of the prompt. The floor ``nz / 4`` (about 24 dB-Hz) bounds the loop
-gains when the signal fades. ``amp`` follows ``sqrt(s)`` by one Newton step per
+gains when the signal fades. ``samp`` follows ``sqrt(s)`` by one Newton step per
 dump on the relative error, which the divider limits to a doubling or a
 halving. It starts at 4096 after a reinit and reaches the amplitude of a
 30 dB-Hz signal in four dumps. Every value in these lines is evaluated in the
@@ -410,7 +410,7 @@ Carrier loop
 
    (-, mp) = atan(I[3], Q[3])
    qs = (I[3] < 0) ? -Q[3] : Q[3]
-   ep = mul(div(qs, c.amp << 1), 20861, 16)
+   ep = mul(div(qs, c.samp << 1), 20861, 16)
    cross = mul(c.pi, Q[3], 0) - mul(c.pq, I[3], 0)
    dot   = mul(c.pi, I[3], 0) + mul(c.pq, Q[3], 0)
    (ef, -) = atan(dot, cross)
@@ -598,7 +598,7 @@ With ``rc``, ``kc`` the committed carrier and code rates (``rc`` signed 32-bit,
 
    c.gen = gen;  c.rate = rc;  c.freq = rc << 8
    c.cbase = kc - mul(rc, A, 37)
-   c.mu = -1;  c.amp = 4096;  c.fll = 1
+   c.mu = -1;  c.samp = 4096;  c.fll = 1
    every other word zero, except:
    c.sync = (c.sync & 64) ? (c.sync & 63) : 0
    c.conf = (c.conf & 32) ? (16 + (c.conf & 7)) : 0
