@@ -11,12 +11,11 @@ import track_signal as sig
 
 TAPS = (256, 128, 128, 0, -128, -128, -256)
 
-# Loop gains for a 15 Hz PLL, a 5 Hz FLL and a 1 Hz DLL at L1
-LOOP = dict(pll_k1=2625, pll_k2=13452, fll_k1=1312, dll_k1=66, alpha_log2=5, lock_thresh=32768)
+# Host default loop: 18 Hz third-order PLL, 5 Hz FLL assist, 1 Hz DLL at L1
+LOOP = dict(pll_k1=3612, pll_k2=9725, fll_k1=1312, dll_k1=66, alpha_log2=5, lock_thresh=32768)
 
 # Channel starts are spread over the first millisecond so that their dumps do not arrive together
 START_PAIR = 64
-START_SPREAD = 511
 
 
 def check_codes():
@@ -36,19 +35,21 @@ def word(value):
 def write_stream(stream, args):
     rng = np.random.default_rng([args.seed, stream])
     channels = args.channels
-    last_start = START_PAIR + START_SPREAD * (channels - 1)
-    meas_count = args.ms + math.ceil((last_start - START_PAIR) / sig.MS_PAIRS) + 1
+    spread = sig.MS_PAIRS // channels
+    last_start = START_PAIR + spread * (channels - 1)
+    run_ms = args.settle_ms + args.ms
+    meas_count = run_ms + math.ceil((last_start - START_PAIR) / sig.MS_PAIRS) + 1
     pairs = START_PAIR + (meas_count - 1) * sig.MS_PAIRS + 4
     count = 2 * pairs
 
     par = dict(pairs=pairs, channels=channels, meas_first_sc=sig.PAIR_SC * START_PAIR,
-               meas_count=meas_count, meas_pairs=sig.MS_PAIRS)
+               meas_count=meas_count, meas_pairs=sig.MS_PAIRS, pair_cycles=args.pair_cycles)
     truths = []
     total = np.zeros(count, dtype=np.complex128)
     level = sig.amplitude(args.cn0)
     loop = dict(LOOP, fll_en=args.fll)
     for ch, prn in enumerate(rng.permutation(32)[:channels] + 1):
-        start_sc = sig.PAIR_SC * (START_PAIR + START_SPREAD * ch)
+        start_sc = sig.PAIR_SC * (START_PAIR + spread * ch)
         ramp = args.ramp if rng.integers(0, 2) else -args.ramp
         doppler = rng.uniform(-4000.0, 4000.0)
         carrier0 = rng.uniform(0.0, 1.0)
@@ -78,16 +79,18 @@ def write_stream(stream, args):
         for key, value in par.items():
             out.write(f"{key} {value}\n")
     for truth in truths:
-        truth.update(amplitude=level, step=step, ms=args.ms, loop=loop, taps=TAPS)
+        truth.update(amplitude=level, step=step, ms=args.ms, settle_ms=args.settle_ms, loop=loop, taps=TAPS)
     return truths
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--streams", type=int, default=3)
-    parser.add_argument("--channels", type=int, default=4)
+    parser.add_argument("--streams", type=int, default=2)
+    parser.add_argument("--channels", type=int, default=6)
     parser.add_argument("--seed", type=int, default=300)
-    parser.add_argument("--ms", type=int, default=300)
+    parser.add_argument("--ms", type=int, default=300, help="measured window")
+    parser.add_argument("--settle-ms", type=int, default=0, help="tracking before the measured window")
+    parser.add_argument("--pair-cycles", type=int, default=15, help="core cycles per L1 pair")
     parser.add_argument("--cn0", type=float, default=30.0)
     parser.add_argument("--ramp", type=float, default=20.0)
     parser.add_argument("--fll", type=int, choices=(0, 1), default=0)

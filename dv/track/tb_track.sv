@@ -8,9 +8,10 @@ module tb_track;
   parameter bit EN_MPMON = 1'b1;
   localparam int unsigned NUM_CH = NUM_L1_CH + (EN_L5 ? NUM_L5_CH : 0);
 
-  // An input sample every third cycle, so an L1 pair every 60 and an L5 pair every 12
+  // An input sample every third cycle gives an L1 pair every 60 cycles and an L5 pair every 12.
+  // A stream's pair_cycles runs the sample side faster, which a few enabled channels leave room for.
   localparam int unsigned PAIR_CYCLES = MIN_SAMPLE_GAP * L1_PAIR_SAMPLES;
-  localparam int unsigned L5_CYCLES = MIN_SAMPLE_GAP * L5_PAIR_SAMPLES;
+  localparam int unsigned L5_PER_L1 = L1_PAIR_SAMPLES / L5_PAIR_SAMPLES;
   localparam int unsigned SETTLE_CYCLES = 8000;
   localparam smp3_t BLANK_SAMPLE = '{i: '0, q: '0, blank: 1'b1};
 
@@ -205,6 +206,8 @@ module tb_track;
   logic streaming = 1'b0;
   longint pair_index = 0;
   int frame_cycle = 0;
+  int pair_cycles = PAIR_CYCLES;
+  int l5_cycles = PAIR_CYCLES / L5_PER_L1;
 
   task automatic read_params(input string name);
     int fd;
@@ -292,13 +295,16 @@ module tb_track;
     meas_first_sc = par["meas_first_sc"];
     meas_count = par["meas_count"];
     meas_pairs = par["meas_pairs"];
+    if (par.exists("pair_cycles")) pair_cycles = int'(par["pair_cycles"]);
+    if (pair_cycles < 10 || pair_cycles % L5_PER_L1 != 0) $fatal(1, "pair_cycles %0d", pair_cycles);
+    l5_cycles = pair_cycles / L5_PER_L1;
 
     // A short run of the first milliseconds only
     if ($value$plusargs("LIMIT_MS=%d", limit_ms) && limit_ms + 1 < meas_count) begin
       meas_count = limit_ms + 1;
       pairs = meas_first_sc / L1_PAIR_SAMPLES + limit_ms * meas_pairs + 4;
     end
-    watchdog = SETTLE_CYCLES + 100_000 + longint'(pairs) * PAIR_CYCLES;
+    watchdog = SETTLE_CYCLES + 100_000 + longint'(pairs) * pair_cycles;
     if (channels < 1 || channels > int'(NUM_L1_CH)) $fatal(1, "%0d channels do not fit", channels);
 
     ccfg_we = 1'b0;
@@ -387,13 +393,13 @@ module tb_track;
     l1_pair_valid <= 1'b0;
     l5_pair_valid <= 1'b0;
     if (streaming && pair_index < pairs) begin
-      sc <= SC_W'(L1_PAIR_SAMPLES * pair_index + frame_cycle / MIN_SAMPLE_GAP);
-      if (frame_cycle % L5_CYCLES == L5_CYCLES - 1) begin
+      sc <= SC_W'(L1_PAIR_SAMPLES * pair_index + L1_PAIR_SAMPLES * frame_cycle / pair_cycles);
+      if (frame_cycle % l5_cycles == l5_cycles - 1) begin
         l5_pair_valid <= 1'b1;
         l5_pair       <= '{s1: BLANK_SAMPLE, s0: BLANK_SAMPLE};
-        l5_pair_sc    <= SC_W'(L1_PAIR_SAMPLES * pair_index + L5_PAIR_SAMPLES * (frame_cycle / L5_CYCLES));
+        l5_pair_sc    <= SC_W'(L1_PAIR_SAMPLES * pair_index + L5_PAIR_SAMPLES * (frame_cycle / l5_cycles));
       end
-      if (frame_cycle == PAIR_CYCLES - 1) begin
+      if (frame_cycle == pair_cycles - 1) begin
         smp3_t first;
         smp3_t second;
         first = next_sample();
