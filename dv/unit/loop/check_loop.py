@@ -3,7 +3,13 @@
 
 import json
 import math
+import os
 import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import loop_model as lm  # noqa: E402
 
 F_L1 = 1575.42e6
 SC_RATE = 40.92e6
@@ -111,6 +117,155 @@ def check_seed(scn, fail):
         if not (0 <= p[6] < 2 ** 32):
             fail("seed: bad code fraction")
     print("seed: refusal before bit sync and two starts checked")
+
+
+FS_L1 = 4.092e6
+T_DUMP = 1e-3
+SETTLE_MS = 1000
+
+
+def dll_rates(updates, carr0, code0):
+    """DLL share of each update's code rate, in chips per second."""
+    cbase = lm.s48(code0 - lm.mul(carr0, lm.AID_L1, 37))
+    out = []
+    for carr, code in updates:
+        aid = lm.mul(lm.s32(carr), lm.AID_L1, 37)
+        out.append(code - lm.s48(aid + cbase))
+    return np.array(out, dtype=np.float64) * FS_L1 / 2 ** 32
+
+
+def noise_bandwidth(truths, updates):
+    """Noise bandwidth from the code error and the loop's response to it.
+    u = K (x + v): K from the regression of u on x, then Bn = var(x) / (2 T var(v))."""
+    xs, us = [], []
+    for truth, upd in zip(truths, updates):
+        u = dll_rates(upd, truth["carr"], truth["code"])
+        x = np.array(truth["x"][1:1 + len(u)])
+        xs.append(x[SETTLE_MS:])
+        us.append(u[SETTLE_MS:])
+    x = np.concatenate(xs)
+    u = np.concatenate(us)
+    gain = float(np.polyfit(x, u, 1)[0])
+    v = u / gain - x
+    return float(np.var(x) / (2 * T_DUMP * np.var(v))), gain / 4, float(np.sqrt(np.mean(x ** 2)))
+
+
+def check_bandwidth(scn, fail):
+    per_ch = {}
+    for rec in records("U"):
+        per_ch.setdefault(rec[0], []).append((rec[2], rec[3]))
+    truths = scn["channels"]
+    want = len(truths[0]["x"]) - 1
+    for truth in truths:
+        if len(per_ch.get(truth["ch"], [])) != want:
+            fail("channel %d: %d updates, expected %d" % (truth["ch"], len(per_ch.get(truth["ch"], [])), want))
+            return
+    bn, bn_gain, rms = noise_bandwidth(truths, [per_ch[t["ch"]] for t in truths])
+    model_bn, model_gain, _ = noise_bandwidth(truths, [t["model_upd"] for t in truths])
+    programmed = scn["cfg"]["dll_k1"] * 64 * FS_L1 / 2 ** 32 / 4
+    print("DLL at %.0f dB-Hz, %d channels of %d ms: noise bandwidth %.3f Hz (gain %.3f Hz), "
+          "RMS code error %.4f chip, programmed %.3f Hz, model %.3f Hz (gain %.3f Hz)"
+          % (scn["cn0"], len(truths), want + 1, bn, bn_gain, rms, programmed, model_bn, model_gain))
+    if abs(bn - programmed) > 0.25 * programmed:
+        fail("noise bandwidth %.3f Hz is more than 25%% off the programmed %.3f Hz" % (bn, programmed))
+
+
+LOCK_BY_MS = 1000
+FREQ_TOL_HZ = 5.0
+
+
+def check_fll_pullin(scn, fail):
+    stats = records("Q")
+    starts = records("P")
+    confirms = records("F")
+    per = len(scn["channels"][0]["trace"])
+    if len(stats) != per * len(scn["channels"]) or len(starts) != len(scn["channels"]):
+        fail("fll_pullin: %d status reads and %d starts" % (len(stats), len(starts)))
+        return
+    for i, chan in enumerate(scn["channels"]):
+        trace = chan["trace"]
+        locked = [stats[k * len(scn["channels"]) + i][0] for k in range(per)]
+        first = next((k for k, v in enumerate(locked) if v), None)
+        tag = "channel %d started %+.0f Hz off" % (chan["ch"], chan["offset_hz"])
+        if first is None:
+            fail("%s: never locked" % tag)
+            continue
+        lock_ms = trace[first]["ms"]
+        drops = [trace[k]["ms"] for k in range(first, per) if not locked[k]]
+        drift = max(abs(t["phase"] - trace[first]["phase"]) for t in trace[first:])
+        end_err = sum(t["freq_err"] for t in trace[-5:]) / 5
+        print("%s at %.0f dB-Hz: locked at %d ms, unlocked again at %s, carrier phase moved %.2f cycle "
+              "after lock, mean frequency error %.1f Hz over the last 5 reads to %d ms, FLL assist acting at %d of %d "
+              "reads" % (tag, scn["cn0"], lock_ms, drops or "no read", drift, end_err, trace[-1]["ms"],
+                         sum(t["assist"] for t in trace), len(trace)))
+        if lock_ms > LOCK_BY_MS:
+            fail("%s: locked only at %d ms" % (tag, lock_ms))
+        if drops:
+            fail("%s: lost lock at %s ms after locking at %d ms" % (tag, drops, lock_ms))
+        if drift >= 0.5:
+            fail("%s: carrier slipped %.2f cycle after lock" % (tag, drift))
+        if abs(end_err) > FREQ_TOL_HZ:
+            fail("%s: frequency error %.1f Hz at the end" % (tag, end_err))
+    if len(confirms) != len(scn["channels"]):
+        fail("fll_pullin: %d confirmations for %d hand-offs" % (len(confirms), len(scn["channels"])))
+
+
+def check_halfslip(scn, fail):
+    stats = records("Q")
+    if scn["slipped_at"] is None or len(stats) != 2:
+        fail("halfslip: no slip injected (no bit sync) or %d status reads" % len(stats))
+        return
+    before, after = stats[0][4], stats[1][4]
+    print("half-cycle slip at dump %d in mid-bit: slip count %d before, %d after (model %d, %d), bit sync %d" % (
+        scn["slipped_at"], before, after, scn["before"]["slips"], scn["after"]["slips"], stats[1][1]))
+    if before != 0 or after != 1:
+        fail("halfslip: slip count %d before and %d after, expected 0 and 1" % (before, after))
+
+
+def check_sidelobe(scn, fail):
+    stats = records("Q")[-len(scn["offsets"]):]
+    for off, q in zip(scn["offsets"], stats):
+        want = 1 if abs(off) >= 0.5 else 0
+        print("replica %+.2f chip off the peak: locked %d, sidelobe flag %d (expected %d)" % (off, q[0], q[2], want))
+        if q[0] != 1 or q[2] != want:
+            fail("sidelobe: %+.2f chip, locked %d, flag %d" % (off, q[0], q[2]))
+
+
+SEED_TOL_CHIPS = 0.02
+L5_CHIPS = 10230
+
+
+def check_seed_l5(scn, fail):
+    starts = records("P")
+    if len(starts) != len(scn["seeds"]):
+        fail("seed_l5: %d starts for %d seeds" % (len(starts), len(scn["seeds"])))
+        return
+    k_rate = scn["k_rate"] / 2 ** 32
+    epoch = scn["last_sc"] / 10 - scn["last_frac"] / scn["k_rate"]
+    for seed, p in zip(scn["seeds"], starts):
+        job, ch, gen, carr, code, phase, frac, start_sc, refused = p
+        if refused:
+            fail("seed_l5: seed with bias %d refused" % seed["req"]["bias"])
+            continue
+        # L5 chips run ten times as fast as L1 chips, and bias is the L5 phase at the L1 epoch
+        truth = lm.s32(seed["req"]["bias"]) / 2 ** 16 + 10 * (start_sc / 10 - epoch) * k_rate
+        err = (frac / 2 ** 32 - truth + L5_CHIPS / 2) % L5_CHIPS - L5_CHIPS / 2
+        print("seed bias %.4f L5 chips, %d SC after the last dump: start %d SC ahead, code %.5f chip, "
+              "truth %.5f, error %+.5f L5 chip" % (lm.s32(seed["req"]["bias"]) / 2 ** 16, seed["sc"] - scn["last_sc"],
+                                                   start_sc - seed["sc"], frac / 2 ** 32, truth % L5_CHIPS, err))
+        if abs(err) > SEED_TOL_CHIPS:
+            fail("seed_l5: start %.4f L5 chip off the true phase" % err)
+
+
+def check_l5_nh(scn, fail):
+    stats = records("Q")
+    for res, q in zip(scn["results"], stats[-len(scn["results"]):]):
+        locked, bsync, cn0 = q[0], q[1], q[3] / 256
+        edge = (-1 - res["offset"]) % 20
+        print("L5 channel %d, NH offset %d: locked %d, bit sync %d, C/N0 %.2f dB-Hz (signal %.1f), model edge %d "
+              "(true %d)" % (res["ch"], res["offset"], locked, bsync, cn0, res["cn0"], res["sync"] & 31, edge))
+        if locked != 1 or bsync != 1 or abs(cn0 - res["cn0"]) > 1.0:
+            fail("l5_nh: channel %d locked %d bit sync %d C/N0 %.2f" % (res["ch"], locked, bsync, cn0))
 
 
 def main():

@@ -24,15 +24,18 @@ def rate_per_hz(fs):
     return 2 ** 32 / fs
 
 
-def gains(fs, pll_bn, fll_bn, dll_bn, samples_per_chip):
+# Tap noise of one component whose power matches the loop engine's NZ
+NOISE_SIGMA = [math.sqrt(nz * 256 / 2) for nz in lm.NZ]
+
+
+def gains(fs, pll_bn, fll_bn, dll_bn):
     """Loop gains from noise bandwidths, as the specification derives them."""
-    w0 = pll_bn / 0.53
+    w0 = pll_bn / 0.7845
     per_hz = rate_per_hz(fs)
-    k1 = round(1.414 * w0 * per_hz / 65536 * 4096)
-    k2 = round(w0 * w0 * 1e-3 * per_hz * 256 * 4096 / 65536)
-    kf = round(4 * fll_bn * 1e-3 * per_hz * 256 * 16 / 65.536)
-    samples = fs * 1e-3
-    kd = round(4 * dll_bn * 1e-3 / samples * 2 ** 32 / 4 / 65536 * 4096)
+    k1 = round(2.4 * w0 * per_hz / 16)
+    k2 = round(17.6 * w0 * w0 * 1e-3 * per_hz)
+    kf = round(fll_bn * per_hz / 4)
+    kd = round(2 ** 28 * dll_bn * 1e-3 / (fs * 1e-3))
     return dict(pll_k1=min(k1, 65535), pll_k2=min(k2, 65535), fll_k1=min(kf, 65535),
                 dll_k1=min(kd, 65535))
 
@@ -73,9 +76,9 @@ class Writer:
         out = self.model.dump(d)
         taps = [v & 0xFFFFFF for v in d["tap_i"]] + [v & 0xFFFFFF for v in d["tap_q"]]
         taps = [v - (1 << 24) if v >> 23 else v for v in taps]
-        self.cmds.append("D %d %d %d %d %x %d %d %s" % (
+        self.cmds.append("D %d %d %d %d %x %d %d %d %s" % (
             d["ch"], d["gen"], d["band"], d["partial"], d["sc"], d["ms"], d["carr_phase"],
-            " ".join(str(v) for v in taps)))
+            d["code_frac"], " ".join(str(v) for v in taps)))
         if out["upd"] is not None:
             self.expect.append("U %d %d %d %d" % out["upd"])
         if out["confirm"] is not None:
@@ -120,16 +123,17 @@ class Writer:
 class SimChannel:
     """Correlator outputs of one channel, one millisecond per dump."""
 
-    def __init__(self, rng, ch, band, cn0_dbhz, dopp_hz, ramp_hz_s, sigma=2000.0,
-                 data=True, bit_offset=7, amp_taps=None, code_err=0.0, phase=0.3):
+    def __init__(self, rng, ch, band, cn0_dbhz, dopp_hz, ramp_hz_s, sigma=None,
+                 data=True, bit_offset=7, amp_taps=None, code_err=0.0, phase=0.3, fast_noise=False,
+                 noise=True, nh=False):
         self.rng = rng
         self.ch = ch
         self.band = band
         self.fs = FS_L5 if band else FS_L1
         self.chip_rate = 10.23e6 if band else 1.023e6
         self.fc = F_L5 if band else F_L1
-        self.sigma = sigma
-        self.amp = sigma * math.sqrt(2 * 10 ** (cn0_dbhz / 10) * 1e-3)
+        self.sigma = NOISE_SIGMA[band] if sigma is None else sigma
+        self.amp = self.sigma * math.sqrt(2 * 10 ** (cn0_dbhz / 10) * 1e-3)
         self.dopp = dopp_hz
         self.ramp = ramp_hz_s
         self.theta = phase
@@ -138,6 +142,9 @@ class SimChannel:
         self.bit_offset = bit_offset
         self.amp_taps = amp_taps
         self.bits = rng.choice([-1, 1], size=100000)
+        self.fast_noise = fast_noise
+        self.noise = noise
+        self.nh = nh
         self.n = 0
 
     def step(self, carr_rate, code_rate, gen, partial=False):
@@ -148,19 +155,29 @@ class SimChannel:
         att = np.sinc(df * 1e-3)
         ph = self.theta + df * 0.5e-3
         bit = 1
-        if self.data:
+        if self.nh:
+            bit = -1 if lm.NH20[(self.n + self.bit_offset) % 20] else 1
+        elif self.data:
             bit = self.bits[(self.n + self.bit_offset) // 20]
         d = {"ch": self.ch, "gen": gen, "band": self.band, "partial": int(partial),
              "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.n,
-             "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF}
+             "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF,
+             "code_frac": (self.n * 0x9E3779B9) % max(1, code_rate & 0xFFFFFFFF)}
         ti, tq = [], []
+        noise = self.rng.normal(0, self.sigma, 14) if self.fast_noise else None
+        if not self.noise:
+            noise = [0.0] * 14
         for k in range(7):
             r = max(0.0, 1.0 - abs(self.code_err - TAP_OFFSETS[k]))
             if self.amp_taps is not None:
                 r = self.amp_taps[k]
             s = self.amp * bit * r * att
-            vi = s * math.cos(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
-            vq = s * math.sin(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+            if noise is None:
+                vi = s * math.cos(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+                vq = s * math.sin(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+            else:
+                vi = s * math.cos(2 * math.pi * ph) + noise[k]
+                vq = s * math.sin(2 * math.pi * ph) + noise[7 + k]
             ti.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vi)))))
             tq.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vq)))))
         d["tap_i"], d["tap_q"] = ti, tq
@@ -179,7 +196,7 @@ def nominal_code(band):
 
 
 def run_tracking(w, rng, ch, band, cn0, dopp, ramp, n_ms, cfg, gen=1, start_err_hz=20.0,
-                 code_err=0.1, data=True, amp_taps=None, stat_every=0, sigma=2000.0):
+                 code_err=0.1, data=True, amp_taps=None, stat_every=0, sigma=None):
     """Closed loop: the model's updates steer the simulated NCO with the
     engine's one-epoch delay."""
     fs = FS_L5 if band else FS_L1
@@ -206,9 +223,9 @@ def run_tracking(w, rng, ch, band, cn0, dopp, ramp, n_ms, cfg, gen=1, start_err_
     return sim, trace
 
 
-def default_cfg(band, lock=int(0.6 * 65536), alpha=4, pll=15.0, fll=5.0, dll=1.0):
+def default_cfg(band, lock=int(0.6 * 65536), alpha=4, pll=18.0, fll=5.0, dll=1.0):
     fs = FS_L5 if band else FS_L1
-    g = gains(fs, pll, fll, dll, 2 if band else 4)
+    g = gains(fs, pll, fll, dll)
     g.update(alpha_log2=alpha, lock_thresh=lock, fll_en=1)
     return g
 
@@ -363,6 +380,184 @@ def scenario_seed(args, w, rng):
                 l1_rate=w.model.ch[l1].rate)
 
 
+def scenario_bandwidth(args, w, rng):
+    """Closed-loop DLL on four channels at one C/N0, long enough to measure its noise bandwidth."""
+    cfg = default_cfg(0, alpha=5)
+    sims, rates, truth = [], [], []
+    for ch in range(4):
+        dopp = float(rng.uniform(-4000.0, 4000.0))
+        carr = int(round(dopp * rate_per_hz(FS_L1)))
+        code = nominal_code(0) + lm.mul(carr, lm.AID_L1, 37)
+        w.cfg(ch, cfg)
+        w.reinit(ch, 1, carr, code)
+        sims.append(SimChannel(rng, ch, 0, args.cn0, dopp, 0.0, phase=0.0, bit_offset=3 * ch,
+                               fast_noise=True))
+        rates.append([(carr, code), (carr, code)])
+        truth.append(dict(ch=ch, carr=carr, code=code, x=[]))
+    for n in range(args.ms):
+        for ch, sim in enumerate(sims):
+            truth[ch]["x"].append(sim.code_err)
+            cr, kr = rates[ch][n]
+            out = w.dump(sim.step(cr, kr, 1, partial=(n == 0)))
+            if out["upd"] is not None:
+                rates[ch].append((lm.s32(out["upd"][2]), out["upd"][3]))
+            else:
+                rates[ch].append(rates[ch][-1])
+    for ch in range(4):
+        truth[ch]["model_upd"] = [[cr, kr] for cr, kr in rates[ch][3:]]
+    return dict(cn0=args.cn0, cfg=cfg, channels=truth)
+
+
+def scenario_fll_pullin(args, w, rng):
+    """Handed-off channels at one C/N0, each started 30 Hz off, with the FLL assist allowed."""
+    cfg = default_cfg(0, alpha=5)
+    cfg["lock_thresh"] = 32768
+    sims, rates, traces = [], [], []
+    for ch in range(4):
+        dopp = float(rng.uniform(-4000.0, 4000.0))
+        offset = 30.0 if ch % 2 else -30.0
+        w.cfg(ch, cfg)
+        ho = dict(job=ch, ch=ch, bin=100 + ch, dopp=2, centre=0, snap_sc=40920 * 100)
+        w.handoff(ho, 40920 * 101)
+        carr = int(round((dopp - offset) * rate_per_hz(FS_L1)))
+        code = nominal_code(0) + lm.mul(carr, lm.AID_L1, 37)
+        w.reinit(ch, 2, carr, code)
+        sims.append(SimChannel(rng, ch, 0, args.cn0, dopp, 0.0, phase=float(rng.uniform(0, 1)),
+                               code_err=0.05, bit_offset=5 * ch, fast_noise=True))
+        rates.append([(carr, code), (carr, code)])
+        traces.append(dict(ch=ch, offset_hz=offset, trace=[]))
+    for n in range(args.ms):
+        for ch, sim in enumerate(sims):
+            cr, kr = rates[ch][n]
+            out = w.dump(sim.step(cr, kr, 2, partial=(n == 0)))
+            rates[ch].append((lm.s32(out["upd"][2]), out["upd"][3]) if out["upd"] is not None else rates[ch][-1])
+        if (n + 1) % 50 == 0:
+            for ch, sim in enumerate(sims):
+                st = w.status(ch)
+                c = w.model.ch[ch]
+                nz = lm.NZ[0] << 8
+                assist = bool(c.fll & 1 and c.npow >= 16 and c.pavg > 7 * nz)
+                traces[ch]["trace"].append(dict(
+                    ms=n + 1, locked=st["locked"], assist=assist, bit_sync=st["bit_sync"],
+                    freq_err=sim.dopp - lm.s32(rates[ch][-1][0]) * FS_L1 / 2 ** 32, phase=sim.theta))
+    return dict(channels=traces, cn0=args.cn0)
+
+
+def scenario_halfslip(args, w, rng):
+    """Half-cycle carrier slip in the middle of a data bit, after bit sync."""
+    cfg = default_cfg(0, alpha=5)
+    ch = 0
+    dopp = -800.0
+    carr = int(round(dopp * rate_per_hz(FS_L1)))
+    code = nominal_code(0) + lm.mul(carr, lm.AID_L1, 37)
+    w.cfg(ch, cfg)
+    w.reinit(ch, 1, carr, code)
+    sim = SimChannel(rng, ch, 0, args.cn0, dopp, 0.0, phase=0.0, bit_offset=4, fast_noise=True)
+    rates = [(carr, code), (carr, code)]
+    before = after = None
+    slipped_at = None
+    for n in range(args.ms):
+        c = w.model.ch[ch]
+        # The slip lands on the first sample of the second half of a bit
+        if slipped_at is None and c.sync & 32 and n > 200 and (n + sim.bit_offset) % 20 == 10:
+            before = w.status(ch)
+            sim.theta += 0.5
+            slipped_at = n
+        cr, kr = rates[n]
+        out = w.dump(sim.step(cr, kr, 1, partial=(n == 0)))
+        rates.append((lm.s32(out["upd"][2]), out["upd"][3]) if out["upd"] is not None else rates[-1])
+    after = w.status(ch)
+    return dict(slipped_at=slipped_at, before=before, after=after)
+
+
+def scenario_sidelobe(args, w, rng):
+    """Channels held beside the correlation peak, with perfect carrier."""
+    cfg = default_cfg(0, alpha=5)
+    offsets = [0.25, 0.5, -0.5, 0.75]
+    sims = []
+    for ch, off in enumerate(offsets):
+        w.cfg(ch, cfg)
+        w.reinit(ch, 1, 0, nominal_code(0))
+        sims.append(SimChannel(rng, ch, 0, args.cn0, 0.0, 0.0, phase=0.0, bit_offset=ch, fast_noise=True))
+    for n in range(args.ms):
+        for off, sim in zip(offsets, sims):
+            sim.theta = 0.0
+            sim.code_err = off
+            w.dump(sim.step(0, nominal_code(0), 1, partial=(n == 0)))
+    status = [w.status(ch) for ch in range(len(offsets))]
+    return dict(offsets=offsets, status=status)
+
+
+def l1_dump_timing(k_rate, epoch0, n):
+    """SC of the first sample after L1 code epoch n and the code fraction there, for a code rate of
+    k_rate chips per sample times 2^32, epoch 0 falling epoch0 samples after SC 0."""
+    epoch = epoch0 + n * 1023 * 2 ** 32 / k_rate
+    sample = math.floor(epoch) + 1
+    frac = int(round((sample - epoch) * k_rate))
+    return 10 * sample, frac
+
+
+def scenario_seed_l5(args, w, rng):
+    """L1 channel on a noise-free signal, then seeds whose L5 start phase is held to the truth."""
+    cfg = default_cfg(0, alpha=4)
+    l1, l5 = 0, w.model.num_l1
+    dopp = 2345.6
+    w.cfg(l1, cfg)
+    w.cfg(l5, default_cfg(1))
+    carr = int(round(dopp * rate_per_hz(FS_L1)))
+    code = nominal_code(0) + lm.mul(carr, lm.AID_L1, 37)
+    w.reinit(l1, 1, carr, code)
+    sim = SimChannel(rng, l1, 0, 45.0, dopp, 0.0, phase=0.0, noise=False)
+    epoch0 = 1000 * 4092 + 0.37
+    for n in range(args.ms):
+        c = w.model.ch[l1]
+        if n > 1:
+            carr = c.rate
+            code = lm.satu(lm.s48(lm.mul(carr, lm.AID_L1, 37) + c.cbase), 32)
+        # The signal follows the loop's own rate, so the replica stays on it
+        sim.theta = 0.0
+        sim.code_err = 0.0
+        sim.dopp = lm.s32(carr) * FS_L1 / 2 ** 32
+        d = sim.step(carr, code, 1, partial=(n == 0))
+        d["sc"], d["code_frac"] = l1_dump_timing(code, epoch0, n)
+        w.dump(d)
+    c = w.model.ch[l1]
+    w.status(l1)
+    seeds = []
+    last_sc, last_frac = w.model.ch[l1].lastsc, w.model.ch[l1].lastfrac
+    k_rate = lm.satu(lm.s48(lm.mul(c.rate, lm.AID_L1, 37) + c.cbase), 32)
+    for i, (bias, delay) in enumerate([(3 << 15, 1234), (-(1234 << 16) + 99, 40920 + 17),
+                                       (5000 << 16, 40920 * 2 + 4321), (0, 8)]):
+        req = dict(l1_ch=l1, l5_ch=l5, l5_gen=(5 + i) % 16, bias=bias)
+        sc = last_sc + delay
+        start = w.seed(req, sc)
+        seeds.append(dict(req=req, sc=sc, start=start))
+    return dict(seeds=seeds, last_sc=last_sc, last_frac=last_frac, k_rate=k_rate, l1_rate=c.rate,
+                sync=c.sync)
+
+
+def scenario_l5_nh(args, w, rng):
+    """Host-started L5 channels on the NH20 pilot reach bit sync and wipe the NH code."""
+    cfg = default_cfg(1, alpha=5)
+    res = []
+    for i, offset in enumerate([0, 7, 13]):
+        ch = w.model.num_l1 + (i % (w.model.num_ch - w.model.num_l1))
+        dopp = 500.0 * (i + 1)
+        carr = int(round(dopp * rate_per_hz(FS_L5)))
+        code = nominal_code(1) + lm.mul(carr, lm.AID_L5, 37)
+        w.cfg(ch, cfg)
+        w.reinit(ch, 1 + i, carr, code)
+        sim = SimChannel(rng, ch, 1, args.cn0, dopp, 0.0, phase=0.0, bit_offset=offset, nh=True,
+                         fast_noise=True)
+        for n in range(args.ms):
+            sim.theta = 0.0
+            sim.code_err = 0.0
+            w.dump(sim.step(carr, code, 1 + i, partial=(n == 0)))
+        st = w.status(ch)
+        res.append(dict(ch=ch, offset=offset, status=st, sync=w.model.ch[ch].sync, cn0=args.cn0))
+    return dict(results=res)
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("scenario")
@@ -372,6 +567,7 @@ def main():
     ap.add_argument("--l5", type=int, default=2)
     ap.add_argument("--no-l5", action="store_true")
     ap.add_argument("--no-mpmon", action="store_true")
+    ap.add_argument("--cn0", type=float, default=30.0)
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
     model = lm.LoopModel(args.l1, args.l5, not args.no_l5, not args.no_mpmon)

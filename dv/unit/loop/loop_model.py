@@ -15,6 +15,12 @@ DB_SCALE = 197283
 MOD20_RECIP = 52429
 NH20 = [0, 0, 0, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1, 0, 0, 1, 1, 1, 0]
 BS_COUNT = 32
+NH_COUNT = 3
+NH_MASK = 0xFFFFF
+NH_HIST = (0x04D4E, 0xFB2B1)
+NZ = (4564403, 20817815)
+SAMP_START = 4096
+INV_PI = 20861
 ELAPSED_MAX = (1 << 28) - 1
 
 ATAN_TABLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(16)]
@@ -151,6 +157,13 @@ class Channel:
         self.hs = self.hm = self.ha = 0
         self.amp = [0] * 7
         self.lastsc = 0
+        self.acc = 0
+        self.pavg = 0
+        self.npow = 0
+        self.samp = SAMP_START
+        self.fll = 1
+        self.lastfrac = 0
+        self.nhs = 0
         if sweep:
             self.sync = 0
             self.conf = 0
@@ -196,15 +209,30 @@ class LoopModel:
         ip, qp = tap(d, TAP_P)
         locked_old = self.locked(d["ch"])
 
+        # Signal power and amplitude
+        pp = s48(mul(ip, ip, 0) + mul(qp, qp, 0))
+        c.npow = min(c.npow + 1, 64)
+        sh = min(log2q(c.npow) >> 16, 6)
+        c.pavg = s48(c.pavg + (s48(pp - c.pavg) >> sh))
+        nz = NZ[band] << 8
+        spow = max(s48(c.pavg - nz), nz >> 2)
+        a2 = mul(c.samp, c.samp, 0)
+        c.samp = s48(c.samp + mul(c.samp, div(s48(spow - a2), wrap48(a2 << 1)), 16))
+
         # Carrier loop
-        ep, magp = atan2c(ip, qp)
+        _, magp = atan2c(ip, qp)
+        qs = -qp if ip < 0 else qp
+        ep = mul(div(qs, wrap48(c.samp << 1)), INV_PI, 16)
         cross = s48(mul(c.pi, qp, 0) - mul(c.pq, ip, 0))
         dot = s48(mul(c.pi, ip, 0) + mul(c.pq, qp, 0))
         ef, _ = atan2c(dot, cross)
+        fon = cfg["fll_en"] and (c.fll & 1) and c.npow >= 16 and c.pavg > s48(wrap48(nz << 3) - nz)
         t2 = mul(cfg["pll_k2"], ep, 12)
-        tf = mul(cfg["fll_k1"], ef, 4) if cfg["fll_en"] else 0
+        if not fon:
+            c.acc = s48(c.acc + t2)
+        tf = mul(cfg["fll_k1"], ef, 4) if fon else 0
         t1 = mul(cfg["pll_k1"], ep, 12)
-        c.freq = s48(s48(c.freq + t2) + tf)
+        c.freq = s48(s48(s48(c.freq + t2) + (c.acc >> 6)) + tf)
         r = sat(s48((c.freq >> 8) + t1), 32)
         c.rate = r
 
@@ -213,21 +241,32 @@ class LoopModel:
         il, ql = tap(d, TAP_L)
         pe = s48(mul(ie, ie, 0) + mul(qe, qe, 0))
         pl = s48(mul(il, il, 0) + mul(ql, ql, 0))
-        dd = div(s48(pe - pl), s48(pe + pl))
+        dd = div(s48(pe - pl), wrap48(spow << 1))
         c.dlld = dd
         aid = mul(r, AID_L5 if band else AID_L1, 37)
-        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 12)), 32)
+        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 10)), 32)
         out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
 
-        # Bit synchronization
-        chg = (ip < 0) != (c.pi < 0)
-        if locked_old and not (c.sync & 32) and chg:
+        # Bit synchronization, from the NH20 code on L5
+        c.nhs = ((c.nhs << 1) + (1 if ip < 0 else 0)) & NH_MASK
+        nh_found = False
+        if not band:
+            chg = (ip < 0) != (c.pi < 0)
+            if locked_old and not (c.sync & 32) and chg:
+                b = c.bin
+                c.hist[b] += 1
+                if c.hist[b] >= BS_COUNT:
+                    c.sync = 32 | b
+                    c.si = c.sq = c.wbp = 0
+                    c.hs = c.hm = c.ha = 0
+        elif not (c.sync & 32) and c.nhs in NH_HIST:
             b = c.bin
             c.hist[b] += 1
-            if c.hist[b] >= BS_COUNT:
-                c.sync = 32 | b
+            if c.hist[b] >= NH_COUNT:
+                c.sync = 32 | ((b + 1) % 20)
                 c.si = c.sq = c.wbp = 0
                 c.hs = c.hm = c.ha = 0
+                nh_found = True
 
         # Position in the bit and data wipe
         bsync = 1 if c.sync & 32 else 0
@@ -239,6 +278,9 @@ class LoopModel:
         ipw, qpw = (-ip, -qp) if nh else (ip, qp)
 
         # Block sums
+        if nh_found:
+            self._after_sums(c, cfg, d, ip, band, out)
+            return out
         c.si = s48(c.si + ipw)
         c.sq = s48(c.sq + qpw)
         c.wbp = s48(c.wbp + s48(mul(ip, ip, 0) + mul(qp, qp, 0)))
@@ -265,6 +307,11 @@ class LoopModel:
                 cn0 = satu(mul(ld, DB_SCALE, 24) + 7680, 16)
             c.cn0 = cn0
             c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
+            thr = cfg["lock_thresh"]
+            if c.lockm > thr:
+                c.fll = 2
+            elif (c.fll & 2) and c.lockm < (thr >> 1):
+                c.fll = 3
             c.si = c.sq = c.wbp = 0
 
         # Half-cycle check
@@ -282,6 +329,11 @@ class LoopModel:
                         c.slips = satu(c.slips + 1, 16)
                     c.ha = 0
 
+        self._after_sums(c, cfg, d, ip, band, out)
+        return out
+
+    def _after_sums(self, c, cfg, d, ip, band, out):
+        qp = tap(d, TAP_P)[1]
         locked_new = self.locked(d["ch"])
 
         # Alpha trackers
@@ -308,8 +360,8 @@ class LoopModel:
         c.bin = 0 if c.bin + 1 == 20 else c.bin + 1
         c.pi, c.pq = ip, qp
         c.lastsc = wrap48(d["sc"])
+        c.lastfrac = d.get("code_frac", 0) & 0xFFFFFFFF
         out["corr"] = (locked_new, c.cn0)
-        return out
 
     # Hand-off from acquisition
     def handoff(self, ho, sc):
@@ -343,7 +395,7 @@ class LoopModel:
         elapsed = satu(wrap48(wrap48(sc) - l1.lastsc), 28)
         j1 = mul(elapsed >> 3, MS_RECIP, 42) + 4
         bias = s32(req["bias"])
-        n0 = s48(wrap48(s48(wrap48(mul(j1, 10230, 0) << 16) - bias) << 1))
+        n0 = s48(wrap48(s48(wrap48(mul(j1, 10230, 0) << 16) - bias) << 1) - mul(l1.lastfrac, 20, 16))
         x = s48(n0 - mul(n0 >> 16, a5, 15))
         ns = ((x + 131071) >> 17) << 1
         delta = (ns << 16) - x
