@@ -223,6 +223,7 @@ partial        1 for the first dump after a start
 sc             SC of the first sample after the epoch (pair SC + H when split, + 2H otherwise)
 ms_count       Number of epochs since the start, 0 for the first dump
 carr_phase     Carrier phase of the first sample after the epoch
+code_frac      Code fraction of that sample (f1 mod 2^32 when split, f2 mod 2^32 otherwise)
 tap_i, tap_q   The seven dumped sums
 =============  ====================================================================
 

@@ -319,6 +319,7 @@ package gnl_pkg;
     logic [SC_W-1:0]                    sc;
     logic [31:0]                        ms_count;
     logic [PHASE_W-1:0]                 carr_phase;
+    logic [PHASE_W-1:0]                 code_frac;
     logic [NUM_TAPS-1:0][TAP_W-1:0]     tap_i;
     logic [NUM_TAPS-1:0][TAP_W-1:0]     tap_q;
   } dump_t;

@@ -111,6 +111,7 @@ module gnl_trk_dp
     logic [GEN_W-1:0]   gen_old;
     logic [SC_W-1:0]    dump_sc;
     logic [PHASE_W-1:0] dump_carr;
+    logic [PHASE_W-1:0] dump_frac;
     state_t             next;
   } ctl_t;
 
@@ -327,6 +328,7 @@ module gnl_trk_dp
     ctl_r[3].gen_old   <= s2_r.gen_old;
     ctl_r[3].dump_sc   <= s2_r.sc + (split ? half_sc : (half_sc << 1));
     ctl_r[3].dump_carr <= split ? carr_1 : carr_2[31:0];
+    ctl_r[3].dump_frac <= split ? frac_1[31:0] : frac_2[31:0];
     ctl_r[3].next      <= next2;
     t_frac_0           <= s2_r.base.code_frac[31:24];
     t_frac_1           <= frac_1;
@@ -691,6 +693,7 @@ module gnl_trk_dp
     o_dump.sc                   <= ctl_r[9].dump_sc;
     o_dump.ms_count             <= ctl_r[9].next.ms_count - 1'b1;
     o_dump.carr_phase           <= ctl_r[9].dump_carr;
+    o_dump.code_frac            <= ctl_r[9].dump_frac;
     o_dump.tap_i                <= dump_i;
     o_dump.tap_q                <= dump_q;
   end
