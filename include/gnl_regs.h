@@ -313,6 +313,11 @@
 #define GNL_CH_LOOP_CTRL_ALPHA_LOG2_LSB 16u
 #define GNL_CH_LOOP_CTRL_FLL_EN_BIT 20u
 
+/* Host default loop configuration: FLL-assisted L1 loop, 18 Hz PLL, 5 Hz FLL, 1 Hz DLL */
+#define GNL_CH_LOOP_PLL_RESET 0x25FD0E1Cu
+#define GNL_CH_LOOP_FD_RESET 0x420520u
+#define GNL_CH_LOOP_CTRL_RESET 0x158000u
+
 #define GNL_CH_CMD_COMMIT_CFG_BIT 0u
 #define GNL_CH_CMD_COMMIT_NCO_BIT 1u
 #define GNL_CH_CMD_START_BIT 2u

@@ -314,6 +314,11 @@ package gnl_reg_pkg;
   localparam int unsigned CH_LOOP_CTRL_ALPHA_LOG2_LSB = 16;
   localparam int unsigned CH_LOOP_CTRL_FLL_EN_BIT = 20;
 
+  // Host default loop configuration: FLL-assisted L1 loop, 18 Hz PLL, 5 Hz FLL, 1 Hz DLL
+  localparam logic [31:0] CH_LOOP_PLL_RESET = 32'h25FD_0E1C;
+  localparam logic [31:0] CH_LOOP_FD_RESET = 32'h0042_0520;
+  localparam logic [31:0] CH_LOOP_CTRL_RESET = 32'h0015_8000;
+
   localparam int unsigned CH_CMD_COMMIT_CFG_BIT = 0;
   localparam int unsigned CH_CMD_COMMIT_NCO_BIT = 1;
   localparam int unsigned CH_CMD_START_BIT = 2;
