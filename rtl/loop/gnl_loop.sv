@@ -326,10 +326,19 @@ module gnl_loop
       .i_emit_busy (emit_busy)
   );
 
-  // Channel state
-  logic [CH_W-1:0] ram_ch;
+  // Channel state, WORDS words per channel
+  // The channel bases are formed a cycle after dispatch. The core reaches the
+  // RAM no earlier than three cycles after dispatch.
+  logic [STATE_AW-1:0] base_a_r;
+  logic [STATE_AW-1:0] base_b_r;
+  logic [STATE_AW-1:0] ram_addr;
 
-  assign ram_ch = ram_alt ? ch_b_r : ch_a_r;
+  always_ff @(posedge i_clk) begin
+    base_a_r <= STATE_AW'(ch_a_r) * STATE_AW'(WORDS);
+    base_b_r <= STATE_AW'(ch_b_r) * STATE_AW'(WORDS);
+  end
+
+  assign ram_addr = (ram_alt ? base_b_r : base_a_r) + STATE_AW'(ram_word);
 
   gnl_ram_1p #(
       .WIDTH(DW),
@@ -338,7 +347,7 @@ module gnl_loop
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
-      .i_addr (STATE_AW'({ram_ch, ram_word})),
+      .i_addr (ram_addr),
       .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );
@@ -352,6 +361,7 @@ module gnl_loop
     field = '0;
     case (int'(field_sel))
       F_DUMP_SC: field = data_t'(dump_r.sc[DW-1:0]);
+      F_DUMP_FRAC: field = data_t'(dump_r.code_frac);
       F_DUMP_GEN: field = data_t'(dump_r.gen);
       F_DUMP_PARTIAL: field = data_t'(dump_r.partial);
       F_BAND: field = data_t'(band);

@@ -6,8 +6,8 @@ package gnl_loop_pkg;
   localparam int unsigned RA_W = 5;
   localparam int unsigned PC_W = 10;
   localparam int unsigned IMM_W = 32;
-  localparam int unsigned WORDS = 32;
-  localparam int unsigned WORD_W = 5;
+  localparam int unsigned WORDS = 40;
+  localparam int unsigned WORD_W = 6;
   localparam int unsigned FIELD_W = 6;
   localparam int unsigned OUT_W = 5;
   localparam int unsigned EMIT_W = 3;
@@ -75,10 +75,10 @@ package gnl_loop_pkg;
   } task_e;
 
   localparam logic [PC_W-1:0] PC_UPDATE = 10'd0;
-  localparam logic [PC_W-1:0] PC_REINIT = 10'd297;
-  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd354;
-  localparam logic [PC_W-1:0] PC_SEED = 10'd406;
-  localparam logic [PC_W-1:0] PC_STATUS = 10'd486;
+  localparam logic [PC_W-1:0] PC_REINIT = 10'd386;
+  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd452;
+  localparam logic [PC_W-1:0] PC_SEED = 10'd504;
+  localparam logic [PC_W-1:0] PC_STATUS = 10'd588;
 
   // Operand fields read by MOVF
   localparam int unsigned F_TAP_I0 = 0;
@@ -108,6 +108,7 @@ package gnl_loop_pkg;
   localparam int unsigned F_SEED_GEN = 36;
   localparam int unsigned F_SEED_BIAS = 37;
   localparam int unsigned F_EN_L5 = 38;
+  localparam int unsigned F_DUMP_FRAC = 39;
 
   // Output registers written by OUT
   localparam int unsigned O_UPD_CARR = 0;
@@ -166,6 +167,296 @@ package gnl_loop_pkg;
   localparam int unsigned W_AMP = 23;
   localparam int unsigned W_CONF = 30;
   localparam int unsigned W_LASTSC = 31;
+  localparam int unsigned W_ACC = 32;
+  localparam int unsigned W_PAVG = 33;
+  localparam int unsigned W_NPOW = 34;
+  localparam int unsigned W_SAMP = 35;
+  localparam int unsigned W_FLL = 36;
+  localparam int unsigned W_LASTFRAC = 37;
+  localparam int unsigned W_NHS = 38;
+
+  // Register roles of the micro-operation table. Roles of different steps
+  // share a register when their values are never live at the same time.
+  localparam logic [RA_W-1:0] R_ZERO = 5'd0;
+
+  // Update task, whole program
+  localparam logic [RA_W-1:0] R_GEN = 5'd1;
+  localparam logic [RA_W-1:0] R_FLL = 5'd1;
+  localparam logic [RA_W-1:0] R_TMP = 5'd2;
+  localparam logic [RA_W-1:0] R_BAND = 5'd2;
+  localparam logic [RA_W-1:0] R_IP = 5'd3;
+  localparam logic [RA_W-1:0] R_QP = 5'd4;
+  localparam logic [RA_W-1:0] R_LOCKED = 5'd5;
+  localparam logic [RA_W-1:0] R_PANG = 5'd6;
+  localparam logic [RA_W-1:0] R_MP = 5'd7;
+  localparam logic [RA_W-1:0] R_PART = 5'd8;
+  localparam logic [RA_W-1:0] R_FLLEN = 5'd8;
+  localparam logic [RA_W-1:0] R_LOCKM = 5'd9;
+  localparam logic [RA_W-1:0] R_CN0 = 5'd10;
+  localparam logic [RA_W-1:0] R_THRESH = 5'd11;
+  localparam logic [RA_W-1:0] R_PI = 5'd12;
+  localparam logic [RA_W-1:0] R_PQ = 5'd13;
+
+  // Update task, loops
+  localparam logic [RA_W-1:0] R_CROSS = 5'd14;
+  localparam logic [RA_W-1:0] R_PROD = 5'd15;
+  localparam logic [RA_W-1:0] R_FON = 5'd15;
+  localparam logic [RA_W-1:0] R_DOT = 5'd16;
+  localparam logic [RA_W-1:0] R_K2 = 5'd16;
+  localparam logic [RA_W-1:0] R_PROD2 = 5'd17;
+  localparam logic [RA_W-1:0] R_GATE = 5'd17;
+  localparam logic [RA_W-1:0] R_KF = 5'd17;
+  localparam logic [RA_W-1:0] R_EF = 5'd18;
+  localparam logic [RA_W-1:0] R_PP = 5'd20;
+  localparam logic [RA_W-1:0] R_ACC = 5'd20;
+  localparam logic [RA_W-1:0] R_SQ = 5'd21;
+  localparam logic [RA_W-1:0] R_T2 = 5'd21;
+  localparam logic [RA_W-1:0] R_NPOW = 5'd22;
+  localparam logic [RA_W-1:0] R_FREQ = 5'd22;
+  localparam logic [RA_W-1:0] R_PAVG = 5'd23;
+  localparam logic [RA_W-1:0] R_TF = 5'd23;
+  localparam logic [RA_W-1:0] R_SAMP = 5'd24;
+  localparam logic [RA_W-1:0] R_SAMP2 = 5'd24;
+  localparam logic [RA_W-1:0] R_NZ = 5'd25;
+  localparam logic [RA_W-1:0] R_K1 = 5'd25;
+  localparam logic [RA_W-1:0] R_CONST = 5'd26;
+  localparam logic [RA_W-1:0] R_SH = 5'd27;
+  localparam logic [RA_W-1:0] R_T1 = 5'd27;
+  localparam logic [RA_W-1:0] R_S = 5'd28;
+  localparam logic [RA_W-1:0] R_A2 = 5'd29;
+  localparam logic [RA_W-1:0] R_STEP = 5'd30;
+  localparam logic [RA_W-1:0] R_EP = 5'd30;
+  localparam logic [RA_W-1:0] R_QS = 5'd31;
+  localparam logic [RA_W-1:0] R_RATE = 5'd31;
+
+  // Update task, code loop
+  localparam logic [RA_W-1:0] R_IE = 5'd14;
+  localparam logic [RA_W-1:0] R_QE = 5'd15;
+  localparam logic [RA_W-1:0] R_IL = 5'd16;
+  localparam logic [RA_W-1:0] R_QL = 5'd17;
+  localparam logic [RA_W-1:0] R_PE = 5'd14;
+  localparam logic [RA_W-1:0] R_PL = 5'd16;
+  localparam logic [RA_W-1:0] R_ENUM = 5'd14;
+  localparam logic [RA_W-1:0] R_DEN = 5'd16;
+  localparam logic [RA_W-1:0] R_DISC = 5'd18;
+  localparam logic [RA_W-1:0] R_AIDK = 5'd19;
+  localparam logic [RA_W-1:0] R_AIDK5 = 5'd20;
+  localparam logic [RA_W-1:0] R_AID = 5'd19;
+  localparam logic [RA_W-1:0] R_CBASE = 5'd20;
+  localparam logic [RA_W-1:0] R_KD = 5'd21;
+  localparam logic [RA_W-1:0] R_TD = 5'd21;
+  localparam logic [RA_W-1:0] R_CODE = 5'd19;
+
+  // Update task, bit sync and position in the bit
+  localparam logic [RA_W-1:0] R_NHS = 5'd14;
+  localparam logic [RA_W-1:0] R_SIGN = 5'd16;
+  localparam logic [RA_W-1:0] R_SIGNPI = 5'd17;
+  localparam logic [RA_W-1:0] R_CHG = 5'd17;
+  localparam logic [RA_W-1:0] R_MATCH = 5'd15;
+  localparam logic [RA_W-1:0] R_MATCH2 = 5'd17;
+  localparam logic [RA_W-1:0] R_SYNC = 5'd26;
+  localparam logic [RA_W-1:0] R_BIN = 5'd27;
+  localparam logic [RA_W-1:0] R_BSYNC = 5'd28;
+  localparam logic [RA_W-1:0] R_WORD = 5'd29;
+  localparam logic [RA_W-1:0] R_SHIFT = 5'd30;
+  localparam logic [RA_W-1:0] R_SHIFT2 = 5'd31;
+  localparam logic [RA_W-1:0] R_HIST = 5'd16;
+  localparam logic [RA_W-1:0] R_ONE = 5'd17;
+  localparam logic [RA_W-1:0] R_COUNT = 5'd17;
+  localparam logic [RA_W-1:0] R_LIMIT = 5'd18;
+  localparam logic [RA_W-1:0] R_LIMIT5 = 5'd19;
+  localparam logic [RA_W-1:0] R_EDGE = 5'd29;
+  localparam logic [RA_W-1:0] R_NEXT = 5'd30;
+  localparam logic [RA_W-1:0] R_WRAP = 5'd31;
+  localparam logic [RA_W-1:0] R_PH = 5'd30;
+  localparam logic [RA_W-1:0] R_PH20 = 5'd31;
+  localparam logic [RA_W-1:0] R_NEG = 5'd16;
+  localparam logic [RA_W-1:0] R_NHBIT = 5'd31;
+  localparam logic [RA_W-1:0] R_IW = 5'd16;
+  localparam logic [RA_W-1:0] R_QW = 5'd17;
+
+  // Update task, block sums and block end
+  localparam logic [RA_W-1:0] R_SI = 5'd18;
+  localparam logic [RA_W-1:0] R_SQW = 5'd19;
+  localparam logic [RA_W-1:0] R_WBP = 5'd20;
+  localparam logic [RA_W-1:0] R_IP2 = 5'd21;
+  localparam logic [RA_W-1:0] R_QP2 = 5'd22;
+  localparam logic [RA_W-1:0] R_HS = 5'd23;
+  localparam logic [RA_W-1:0] R_HM = 5'd24;
+  localparam logic [RA_W-1:0] R_NI = 5'd21;
+  localparam logic [RA_W-1:0] R_NQ = 5'd22;
+  localparam logic [RA_W-1:0] R_WB = 5'd25;
+  localparam logic [RA_W-1:0] R_WB16 = 5'd31;
+  localparam logic [RA_W-1:0] R_NBD = 5'd31;
+  localparam logic [RA_W-1:0] R_NBP = 5'd21;
+  localparam logic [RA_W-1:0] R_NPK = 5'd22;
+  localparam logic [RA_W-1:0] R_LK = 5'd31;
+  localparam logic [RA_W-1:0] R_MU = 5'd25;
+  localparam logic [RA_W-1:0] R_MUN = 5'd2;
+  localparam logic [RA_W-1:0] R_FIRST = 5'd21;
+  localparam logic [RA_W-1:0] R_M20 = 5'd21;
+  localparam logic [RA_W-1:0] R_M4 = 5'd2;
+  localparam logic [RA_W-1:0] R_NUM = 5'd22;
+  localparam logic [RA_W-1:0] R_DENC = 5'd25;
+  localparam logic [RA_W-1:0] R_LNUM = 5'd21;
+  localparam logic [RA_W-1:0] R_LDEN = 5'd2;
+  localparam logic [RA_W-1:0] R_DBK = 5'd2;
+  localparam logic [RA_W-1:0] R_CN0N = 5'd21;
+  localparam logic [RA_W-1:0] R_POS = 5'd2;
+  localparam logic [RA_W-1:0] R_BIG = 5'd22;
+  localparam logic [RA_W-1:0] R_DLK = 5'd2;
+  localparam logic [RA_W-1:0] R_ISLOCK = 5'd21;
+  localparam logic [RA_W-1:0] R_HALF = 5'd22;
+  localparam logic [RA_W-1:0] R_LOST = 5'd22;
+  localparam logic [RA_W-1:0] R_SEEN = 5'd25;
+  localparam logic [RA_W-1:0] R_FLLB = 5'd31;
+
+  // Update task, half-cycle check
+  localparam logic [RA_W-1:0] R_HABS = 5'd21;
+  localparam logic [RA_W-1:0] R_HVALID = 5'd21;
+  localparam logic [RA_W-1:0] R_H = 5'd22;
+  localparam logic [RA_W-1:0] R_HA = 5'd25;
+  localparam logic [RA_W-1:0] R_SLIPS = 5'd31;
+  localparam logic [RA_W-1:0] R_OPP = 5'd25;
+
+  // Update task, alpha trackers, sidelobe check, bookkeeping
+  localparam logic [RA_W-1:0] R_ALPHA = 5'd20;
+  localparam logic [RA_W-1:0] R_A3 = 5'd21;
+  localparam logic [RA_W-1:0] R_X2 = 5'd22;
+  localparam logic [RA_W-1:0] R_X4 = 5'd23;
+  localparam logic [RA_W-1:0] R_A2T = 5'd24;
+  localparam logic [RA_W-1:0] R_A4 = 5'd25;
+  localparam logic [RA_W-1:0] R_X3 = 5'd2;
+  localparam logic [RA_W-1:0] R_AMAX = 5'd26;
+  localparam logic [RA_W-1:0] R_MPMON = 5'd2;
+  localparam logic [RA_W-1:0] R_X0 = 5'd16;
+  localparam logic [RA_W-1:0] R_X1 = 5'd17;
+  localparam logic [RA_W-1:0] R_X5 = 5'd18;
+  localparam logic [RA_W-1:0] R_X6 = 5'd19;
+  localparam logic [RA_W-1:0] R_A0 = 5'd27;
+  localparam logic [RA_W-1:0] R_A1 = 5'd28;
+  localparam logic [RA_W-1:0] R_A5 = 5'd29;
+  localparam logic [RA_W-1:0] R_A6 = 5'd30;
+  localparam logic [RA_W-1:0] R_FALSE = 5'd2;
+  localparam logic [RA_W-1:0] R_APLUS = 5'd22;
+  localparam logic [RA_W-1:0] R_CONF = 5'd2;
+  localparam logic [RA_W-1:0] R_CPEND = 5'd22;
+  localparam logic [RA_W-1:0] R_JOB = 5'd23;
+  localparam logic [RA_W-1:0] R_BINN = 5'd27;
+  localparam logic [RA_W-1:0] R_SC = 5'd2;
+  localparam logic [RA_W-1:0] R_LFRAC = 5'd2;
+
+  // Reinit task
+  localparam logic [RA_W-1:0] R_RIGEN = 5'd1;
+  localparam logic [RA_W-1:0] R_RICARR = 5'd2;
+  localparam logic [RA_W-1:0] R_RICODE = 5'd3;
+  localparam logic [RA_W-1:0] R_SWEEP = 5'd4;
+  localparam logic [RA_W-1:0] R_RIBAND = 5'd5;
+  localparam logic [RA_W-1:0] R_RIFREQ = 5'd6;
+  localparam logic [RA_W-1:0] R_RIAID = 5'd7;
+  localparam logic [RA_W-1:0] R_RIAID5 = 5'd8;
+  localparam logic [RA_W-1:0] R_RISYNC = 5'd10;
+  localparam logic [RA_W-1:0] R_RICONF = 5'd13;
+  localparam logic [RA_W-1:0] R_RIMU = 5'd9;
+  localparam logic [RA_W-1:0] R_SEEDED = 5'd11;
+  localparam logic [RA_W-1:0] R_RIEDGE = 5'd12;
+  localparam logic [RA_W-1:0] R_HOSTART = 5'd14;
+  localparam logic [RA_W-1:0] R_NOSWEEP = 5'd4;
+  localparam logic [RA_W-1:0] R_RIJOB = 5'd15;
+  localparam logic [RA_W-1:0] R_RISAMP = 5'd16;
+  localparam logic [RA_W-1:0] R_RIFLL = 5'd17;
+
+  // Hand-off task
+  localparam logic [RA_W-1:0] R_HOCR = 5'd1;
+  localparam logic [RA_W-1:0] R_HOR = 5'd1;
+  localparam logic [RA_W-1:0] R_HODOPP = 5'd2;
+  localparam logic [RA_W-1:0] R_HOSTEP = 5'd3;
+  localparam logic [RA_W-1:0] R_HOA = 5'd4;
+  localparam logic [RA_W-1:0] R_HOK = 5'd5;
+  localparam logic [RA_W-1:0] R_HOE = 5'd6;
+  localparam logic [RA_W-1:0] R_HOJ1 = 5'd6;
+  localparam logic [RA_W-1:0] R_HON0 = 5'd6;
+  localparam logic [RA_W-1:0] R_HORECIP = 5'd7;
+  localparam logic [RA_W-1:0] R_HO4092 = 5'd7;
+  localparam logic [RA_W-1:0] R_HOBIN = 5'd8;
+  localparam logic [RA_W-1:0] R_HOAN = 5'd9;
+  localparam logic [RA_W-1:0] R_HOX = 5'd10;
+  localparam logic [RA_W-1:0] R_HOROUND = 5'd11;
+  localparam logic [RA_W-1:0] R_HONS = 5'd11;
+  localparam logic [RA_W-1:0] R_HODL = 5'd12;
+  localparam logic [RA_W-1:0] R_HOFRAC = 5'd13;
+  localparam logic [RA_W-1:0] R_HOPHASE = 5'd14;
+  localparam logic [RA_W-1:0] R_HOOFS = 5'd15;
+  localparam logic [RA_W-1:0] R_HOOFS2 = 5'd16;
+  localparam logic [RA_W-1:0] R_HOGEN = 5'd17;
+  localparam logic [RA_W-1:0] R_HOJOB = 5'd18;
+
+  // Seed task
+  localparam logic [RA_W-1:0] R_SDEN = 5'd1;
+  localparam logic [RA_W-1:0] R_SDREF = 5'd1;
+  localparam logic [RA_W-1:0] R_SDSYNC = 5'd2;
+  localparam logic [RA_W-1:0] R_SDRATE = 5'd3;
+  localparam logic [RA_W-1:0] R_SDR5 = 5'd3;
+  localparam logic [RA_W-1:0] R_SDSCALE = 5'd4;
+  localparam logic [RA_W-1:0] R_SDA5 = 5'd4;
+  localparam logic [RA_W-1:0] R_SDK5 = 5'd5;
+  localparam logic [RA_W-1:0] R_SDLAST = 5'd6;
+  localparam logic [RA_W-1:0] R_SDE = 5'd7;
+  localparam logic [RA_W-1:0] R_SDJ1 = 5'd8;
+  localparam logic [RA_W-1:0] R_SDRECIP = 5'd9;
+  localparam logic [RA_W-1:0] R_SDN0 = 5'd9;
+  localparam logic [RA_W-1:0] R_SDBIAS = 5'd10;
+  localparam logic [RA_W-1:0] R_SDAN = 5'd10;
+  localparam logic [RA_W-1:0] R_SDROUND = 5'd11;
+  localparam logic [RA_W-1:0] R_SDNS = 5'd11;
+  localparam logic [RA_W-1:0] R_SDDL = 5'd12;
+  localparam logic [RA_W-1:0] R_SDFRAC = 5'd13;
+  localparam logic [RA_W-1:0] R_SDPHASE = 5'd14;
+  localparam logic [RA_W-1:0] R_SDOFS = 5'd15;
+  localparam logic [RA_W-1:0] R_SDGEN = 5'd17;
+  localparam logic [RA_W-1:0] R_SDBIN = 5'd20;
+  localparam logic [RA_W-1:0] R_SDBSYNC = 5'd21;
+  localparam logic [RA_W-1:0] R_SDU = 5'd22;
+  localparam logic [RA_W-1:0] R_SDU20 = 5'd23;
+  localparam logic [RA_W-1:0] R_SDNEG = 5'd24;
+  localparam logic [RA_W-1:0] R_SDQ = 5'd23;
+  localparam logic [RA_W-1:0] R_SD20 = 5'd24;
+  localparam logic [RA_W-1:0] R_SDE5 = 5'd23;
+  localparam logic [RA_W-1:0] R_SDZERO = 5'd24;
+  localparam logic [RA_W-1:0] R_SDLF = 5'd25;
+  localparam logic [RA_W-1:0] R_SDFC = 5'd25;
+  localparam logic [RA_W-1:0] R_SDK20 = 5'd26;
+
+  // Status task
+  localparam logic [RA_W-1:0] R_STLOCKM = 5'd1;
+  localparam logic [RA_W-1:0] R_STLOCKED = 5'd1;
+  localparam logic [RA_W-1:0] R_STTHRESH = 5'd2;
+  localparam logic [RA_W-1:0] R_STSYNC = 5'd3;
+  localparam logic [RA_W-1:0] R_STBSYNC = 5'd3;
+  localparam logic [RA_W-1:0] R_STFALSE = 5'd4;
+  localparam logic [RA_W-1:0] R_STCN0 = 5'd5;
+  localparam logic [RA_W-1:0] R_STSLIPS = 5'd6;
+  localparam logic [RA_W-1:0] R_STPI = 5'd7;
+  localparam logic [RA_W-1:0] R_STPQ = 5'd8;
+  localparam logic [RA_W-1:0] R_STRATE = 5'd9;
+  localparam logic [RA_W-1:0] R_STDLLD = 5'd10;
+  localparam logic [RA_W-1:0] R_STA0 = 5'd11;
+  localparam logic [RA_W-1:0] R_STA1 = 5'd12;
+  localparam logic [RA_W-1:0] R_STA2 = 5'd13;
+  localparam logic [RA_W-1:0] R_STA3 = 5'd14;
+  localparam logic [RA_W-1:0] R_STA4 = 5'd15;
+  localparam logic [RA_W-1:0] R_STA5 = 5'd16;
+  localparam logic [RA_W-1:0] R_STA6 = 5'd17;
+  localparam logic [RA_W-1:0] R_STLATE = 5'd18;
+  localparam logic [RA_W-1:0] R_STEARLY = 5'd19;
+  localparam logic [RA_W-1:0] R_STASYM = 5'd18;
+  localparam logic [RA_W-1:0] R_STO0 = 5'd20;
+  localparam logic [RA_W-1:0] R_STO1 = 5'd21;
+  localparam logic [RA_W-1:0] R_STO2 = 5'd22;
+  localparam logic [RA_W-1:0] R_STO3 = 5'd23;
+  localparam logic [RA_W-1:0] R_STO4 = 5'd24;
+  localparam logic [RA_W-1:0] R_STO5 = 5'd25;
+  localparam logic [RA_W-1:0] R_STO6 = 5'd26;
 
   // A LD or ST with this immediate bit set addresses the task's second channel
   localparam int unsigned ALT_CH_BIT = 8;
@@ -181,5 +472,27 @@ package gnl_loop_pkg;
   localparam int signed MOD20_RECIP = 52429;  // ceil(2^20 / 20)
   localparam int unsigned BS_COUNT = 32;
   localparam int unsigned ELAPSED_W = 28;
+  localparam int signed CODE_RATE_L1 = 1 << 30;
+  localparam int signed L5_CHIPS = 10230;
+  localparam int signed L5_PER_L1_CHIP = 20;
+
+  // Noise power of one tap over a millisecond, in units of 2^NOISE_SHIFT
+  localparam int signed NOISE_L1 = 4564403;
+  localparam int signed NOISE_L5 = 20817815;
+  localparam int unsigned NOISE_SHIFT = 8;
+
+  // Signal power filter, amplitude and carrier loop
+  localparam int signed NPOW_MAX = 64;
+  localparam int signed PAVG_SHIFT = 6;
+  localparam int signed NPOW_FLL = 16;
+  localparam int signed SAMP_START = 4096;
+  localparam int signed RAD_TO_CYCLE = 20861;  // round(2^16 / pi)
+  localparam int unsigned ACC_SHIFT = 6;
+
+  // NH20 code ending with its last chip in bit 0, its complement, and the matches to sync
+  localparam int signed NH_END = 32'h0000_4D4E;
+  localparam int signed NH_END_INV = 32'h000F_B2B1;
+  localparam int signed NH_MASK = 32'h000F_FFFF;
+  localparam int unsigned NH_COUNT = 3;
 
 endpackage
