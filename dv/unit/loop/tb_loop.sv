@@ -8,7 +8,7 @@ module tb_loop
     parameter bit          EN_MPMON  = 1'b1
 );
 
-  localparam int unsigned WATCHDOG = 20_000_000;
+  localparam longint unsigned WATCHDOG = 20_000_000;
   localparam int unsigned BUDGET = 6800;
 
   logic clk = 1'b0;
@@ -103,6 +103,7 @@ module tb_loop
   int    out_fd;
   int    bp_percent = 0;
   int    resets = 0;
+  longint unsigned watchdog = WATCHDOG;
 
   function automatic void check(int port, string got);
     string want;
@@ -256,6 +257,7 @@ module tb_loop
     if (!$value$plusargs("bp=%d", bp_percent)) begin
       bp_percent = 0;
     end
+    void'($value$plusargs("watchdog=%d", watchdog));
     out_fd = $fopen("actual.txt", "w");
     exp_fd = $fopen("expect.txt", "r");
     if (exp_fd == 0) begin
@@ -345,7 +347,7 @@ module tb_loop
         "D": begin
           n = $sscanf(
               line,
-              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               a[0],
               a[1],
               a[2],
@@ -353,6 +355,7 @@ module tb_loop
               wide0,
               a[4],
               a[5],
+              a[20],
               a[6],
               a[7],
               a[8],
@@ -368,7 +371,7 @@ module tb_loop
               a[18],
               a[19]
           );
-          if (n != 21) $fatal(1, "bad dump line %s", line);
+          if (n != 22) $fatal(1, "bad dump line %s", line);
           @(negedge clk);
           dump_valid      = 1'b1;
           dump.ch         = CH_W'(a[0]);
@@ -378,6 +381,7 @@ module tb_loop
           dump.sc         = wide0;
           dump.ms_count   = a[4];
           dump.carr_phase = a[5];
+          dump.code_frac  = a[20];
           for (int k = 0; k < NUM_TAPS; k++) begin
             dump.tap_i[k] = TAP_W'(a[6+k]);
             dump.tap_q[k] = TAP_W'(a[13+k]);
@@ -435,7 +439,7 @@ module tb_loop
     $fclose(cmd_fd);
 
     // Drain
-    while (left() != 0 && cycle < WATCHDOG) begin
+    while (left() != 0 && cycle < watchdog) begin
       @(posedge clk);
     end
     wait_cycles(50);
@@ -467,11 +471,12 @@ module tb_loop
     $finish;
   end
 
-  // Watchdog
-  initial begin
-    #(2 * WATCHDOG);
-    $display("TEST FAILED (watchdog)");
-    $fatal(1, "watchdog");
+  // Watchdog, +watchdog=N cycles for long runs
+  always @(posedge clk) begin
+    if (cycle > watchdog + 1000) begin
+      $display("TEST FAILED (watchdog)");
+      $fatal(1, "watchdog");
+    end
   end
 
 endmodule
