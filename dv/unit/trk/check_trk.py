@@ -21,7 +21,7 @@ def parse(path):
             if w[0] == "DUMP":
                 v = [int(x) for x in w[1:]]
                 d = dict(ch=v[0], gen=v[1], band=v[2], partial=v[3], sc=v[4], ms_count=v[5],
-                         carr_phase=v[6], tap_i=v[7::2], tap_q=v[8::2])
+                         carr_phase=v[6], code_frac=v[7], tap_i=v[8::2], tap_q=v[9::2])
                 dumps.setdefault(d["ch"], []).append(d)
             elif w[0] == "MEAS":
                 v = [int(x) for x in w[1:]]

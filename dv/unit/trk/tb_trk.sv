@@ -289,8 +289,8 @@ module tb_trk;
     if (rst_n) begin
       if (u_dut.iss_valid) services++;
       if (dump_valid && dump_ready) begin
-        $fwrite(out_fd, "DUMP %0d %0d %0d %0d %0d %0d %0d", dump.ch, dump.gen, dump.band,
-                dump.partial, dump.sc, dump.ms_count, dump.carr_phase);
+        $fwrite(out_fd, "DUMP %0d %0d %0d %0d %0d %0d %0d %0d", dump.ch, dump.gen, dump.band,
+                dump.partial, dump.sc, dump.ms_count, dump.carr_phase, dump.code_frac);
         for (int t = 0; t < NUM_TAPS; t++) begin
           logic signed [TAP_W-1:0] tap_i;
           logic signed [TAP_W-1:0] tap_q;

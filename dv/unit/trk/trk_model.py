@@ -234,6 +234,7 @@ class Channel:
                                 sc=sc + (HALF_SC[self.band] if split else 2 * HALF_SC[self.band]),
                                 ms_count=self.ms_count,
                                 carr_phase=(th1 if split else (th0 + 2 * cr) & M32),
+                                code_frac=(f1 if split else f2) & M32,
                                 tap_i=[0] * NUM_TAPS, tap_q=[0] * NUM_TAPS)
                 dump["tap_i"][t], dump["tap_q"][t] = di, dq
                 self.tap_i[t] = contrib[t][1][0] if split else 0
