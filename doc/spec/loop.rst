@@ -86,7 +86,7 @@ with its old generation, and gnl_trk drops it.
 
 Latency from a request to its output depends on what runs before it. A status
 read waits for any pending reinit and at most one running task (the longest
-is an update of about 600 cycles) and then takes about 60 cycles. A read
+is an update of about 750 cycles) and then takes about 60 cycles. A read
 that meets a reinit of its channel therefore returns the state after it.
 
 Reset
@@ -97,7 +97,7 @@ outputs. In the first ``NUM_CH`` cycles after reset the engine clears the
 loop configuration of every channel, one channel per cycle, and
 ``i_lcfg_we`` must stay low during that time. Every channel is also marked
 pending with zero values, so the engine then runs the reinit program once per
-channel (gen 0, zero rates, ``sweep`` set), about 85 cycles each. Dumps,
+channel (gen 0, zero rates, ``sweep`` set), about 100 cycles each. Dumps,
 hand-offs, seeds and status reads wait during this sweep, and are taken
 afterwards. A real ``i_reinit_valid`` that arrives during the sweep replaces
 the zero values of its channel.
@@ -712,7 +712,7 @@ Status program
    * - ``carr_rate``
      - ``c.rate``
    * - ``code_phase``
-     - ``c.dlld``, the last DLL discriminator in ``2^-16`` units, sign-extended
+     - ``c.dlld``, the last DLL discriminator (code error) in ``2^-16`` chip, sign-extended
    * - ``tap_amp[k]``
      - ``sat(c.amp[k] >> 12, 16)``, in units of 16 tap counts
    * - ``mp_asym``
@@ -724,9 +724,10 @@ makes it positive. With ``EN_MPMON = 0`` the outer amplitudes stay zero.
 Cycles
 ------
 
-The update program has 297 entries, with branches that skip the block end,
-the bit sync histogram and the outer taps. The testbench measured the interval
-between dumps taken back to back:
+The update program has 386 entries, with branches that skip the block end,
+the bit and NH sync search and the outer taps. The interval between dumps
+taken back to back, measured in the testbench with the stimulus of the named
+tests:
 
 .. list-table::
    :header-rows: 1
@@ -735,20 +736,22 @@ between dumps taken back to back:
      - Mean
      - Max
      - Budget
-   * - Full build, tracking at 40 dB-Hz, 1,500 dumps
-     - 374
-     - 574
+   * - Full build, ``loop_track`` (40 dB-Hz, 1,500 dumps)
+     - 578
+     - 740
      - 6,800
-   * - Full build, 40% backpressure on ``o_upd``, 400 dumps
-     - 372
-     - 511
+   * - Full build, ``loop_track_bp`` (40% backpressure on ``o_upd``, 400 dumps)
+     - 577
+     - 740
      - 6,800
-   * - ``EN_L5 = 0``, ``EN_MPMON = 0``, 600 dumps
-     - 332
-     - 470
+   * - ``EN_L5 = 0``, ``EN_MPMON = 0``, ``loop_track_l1only`` (600 dumps)
+     - 536
+     - 699
      - 6,800
 
-72 channels at 574 cycles use about 41,300 of the 491,040 cycles in a
+The three dividers of the update (amplitude, phase and DLL) run one after the
+other, and most of the growth over the earlier 574 cycles comes from them.
+72 channels at 740 cycles use about 53,300 of the 491,040 cycles in a
 millisecond.
 
 Verification
@@ -802,4 +805,7 @@ Limits
   filter delay.
 * Bit sync is a race of 20 counters to 32 sign changes while locked. It is
   reliable above about 28 dB-Hz.
+* The NH search of a host-started L5 channel needs three error-free runs of
+  20 prompt signs at the same position. At 30 dB-Hz about one period in five
+  has no sign error, so sync takes about 0.3 s there.
 * NH wipe-off assumes the L5 channel tracks the pilot with its NH20 code.
