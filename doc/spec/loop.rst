@@ -311,7 +311,7 @@ each task, so a change takes effect from the next dump.
    * - ``fll_en``
      - FLL assist allowed (see the FLL hand-over below)
    * - ``dll_k1``
-     - DLL gain, code rate units per ``2^-16`` chip of discriminator, times ``2^10``
+     - DLL gain, code rate units per ``2^-14`` chip of discriminator, times ``2^8``
    * - ``alpha_log2``
      - ``k`` of the alpha trackers, pole ``1 - 2^-k``
    * - ``lock_thresh``
@@ -442,15 +442,17 @@ Code loop
 
    pe = mul(I[2], I[2], 0) + mul(Q[2], Q[2], 0)
    pl = mul(I[4], I[4], 0) + mul(Q[4], Q[4], 0)
-   D  = div(pe - pl, s << 1)
+   D  = div(pe - pl, s << 3)
    aid = mul(r, A, 37)        A = 89246074 (L1) or 1195121335 (L5)
-   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 10), 32)
+   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 8), 32)
    c.dlld = D
 
 For an E-L spacing of one chip ``pe - pl = 2 s e`` near the tracking point,
 ``e`` being the code error in chips (positive when the replica lags), so ``D``
-is the code error in ``2^-16`` chip with a slope of one whatever the C/N0, up
-to the divider's limit of one chip. ``A`` is ``round(2^37 / 1540)`` or
+is the code error in ``2^-14`` chip with a slope of one whatever the C/N0. The
+divider limits it to four chips, well beyond the noise of a 30 dB-Hz dump
+(about 0.75 chip), so the mean slope does not drop at low C/N0 as it would
+with a limit of one chip. ``A`` is ``round(2^37 / 1540)`` or
 ``round(2^37 / 115)``, so ``aid`` is the carrier rate scaled to chips. The
 update sends ``(dump.ch, dump.gen, r mod 2^32, code)``.
 
@@ -712,7 +714,7 @@ Status program
    * - ``carr_rate``
      - ``c.rate``
    * - ``code_phase``
-     - ``c.dlld``, the last DLL discriminator (code error) in ``2^-16`` chip, sign-extended
+     - ``c.dlld``, the last DLL discriminator (code error) in ``2^-14`` chip, sign-extended
    * - ``tap_amp[k]``
      - ``sat(c.amp[k] >> 12, 16)``, in units of 16 tap counts
    * - ``mp_asym``
