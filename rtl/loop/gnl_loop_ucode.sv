@@ -154,7 +154,7 @@ module gnl_loop_ucode
       10'd100: o_uop = op(U_ADD, R_PE, R_IE, R_QE, 0);
       10'd101: o_uop = op(U_ADD, R_PL, R_IL, R_QL, 0);
       10'd102: o_uop = op(U_SUB, R_ENUM, R_PE, R_PL, 0);
-      10'd103: o_uop = op(U_SLL, R_DEN, R_S, R_ZERO, 1);
+      10'd103: o_uop = op(U_SLL, R_DEN, R_S, R_ZERO, 3);
       10'd104: o_uop = op(U_DIV, R_DISC, R_ENUM, R_DEN, 0);
       10'd105: o_uop = op(U_LI, R_AIDK, R_ZERO, R_ZERO, AID_L1);
       10'd106: o_uop = op(U_LI, R_AIDK5, R_ZERO, R_ZERO, AID_L5);
@@ -162,7 +162,7 @@ module gnl_loop_ucode
       10'd108: o_uop = op(U_MUL, R_AID, R_RATE, R_AIDK, 37);
       10'd109: o_uop = op(U_LD, R_CBASE, R_ZERO, R_ZERO, W_CBASE);
       10'd110: o_uop = op(U_MOVF, R_KD, R_ZERO, R_ZERO, F_DLL_K1);
-      10'd111: o_uop = op(U_MUL, R_TD, R_KD, R_DISC, 10);
+      10'd111: o_uop = op(U_MUL, R_TD, R_KD, R_DISC, 8);
       10'd112: o_uop = op(U_ST, R_ZERO, R_DISC, R_ZERO, W_DLLD);
       10'd113: o_uop = op(U_ADD, R_CODE, R_AID, R_CBASE, 0);
       10'd114: o_uop = op(U_ADD, R_CODE, R_CODE, R_TD, 0);
