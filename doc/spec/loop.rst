@@ -452,7 +452,11 @@ For an E-L spacing of one chip ``pe - pl = 2 s e`` near the tracking point,
 is the code error in ``2^-14`` chip with a slope of one whatever the C/N0. The
 divider limits it to four chips, well beyond the noise of a 30 dB-Hz dump
 (about 0.75 chip), so the mean slope does not drop at low C/N0 as it would
-with a limit of one chip. ``A`` is ``round(2^37 / 1540)`` or
+with a limit of one chip. Away from the tracking point ``s`` follows the
+prompt's power, which falls as ``(1 - |e|)^2``, so the gain grows by
+``1 / (1 - |e|)^2`` (twice the small-signal gain at 0.3 chip) once ``pavg`` has
+settled, and a pull-in from 0.3 chip runs faster than a linear loop of the
+same bandwidth. ``A`` is ``round(2^37 / 1540)`` or
 ``round(2^37 / 115)``, so ``aid`` is the carrier rate scaled to chips. The
 update sends ``(dump.ch, dump.gen, r mod 2^32, code)``.
 
