@@ -805,6 +805,10 @@ Limits
   Blanked samples lower the true noise, so ``s`` then reads low and both
   loop gains rise, by a factor of about two when the blanked share of the
   noise power equals the signal power.
+* Taps with another noise level, for example from a testbench that sets its
+  own tap noise, shift ``s`` by the difference, so the loop gains no longer
+  match the programmed bandwidths. A tap noise of ``sqrt(nz / 2)`` per
+  component (24,171 at L1, 51,620 at L5) matches the receiver.
 * The FLL assist is held off below about 38 dB-Hz, where the PLL pulls in
   alone.
 * The hand-off treats the acquisition and tracking streams as having the same
