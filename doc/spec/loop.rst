@@ -539,10 +539,9 @@ On top of that, ``fon`` lets the assist act only on a strong enough signal,
 with ``pavg`` above seven times the noise (``s`` above ``6 nz``, about
 38 dB-Hz) and at least 16 dumps in ``pavg``. A 1 ms frequency discriminator is
 almost pure noise at 30 dB-Hz. There even a 1 Hz assist kicks the NCO by
-half a hertz every millisecond. In a floating-point model of this loop at
-30 dB-Hz and 20 Hz/s, an assist that runs until the first lock slips 20% of
-300 ms runs at 1 Hz, 58% at 2 Hz and 92% at 5 Hz. Below about 38 dB-Hz the PLL
-therefore pulls in alone.
+half a hertz every millisecond, far more than the PLL's own integrator adds,
+and an assist that runs until the first lock slips many of the 300 ms runs at
+30 dB-Hz. Below about 38 dB-Hz the PLL therefore pulls in alone.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
