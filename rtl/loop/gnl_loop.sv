@@ -555,6 +555,10 @@ module gnl_loop
     i_dump_valid |-> 32'(i_dump.ch) < NUM_CH);
   a_ho_l1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ho_valid |-> 32'(i_ho.ch) < NUM_L1_CH);
+  a_ram_base_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_en |-> disp_r == D_RUN && $past(
+      disp_r
+  ) == D_RUN);
   a_ready_seed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_seed_ready == (dispatch && pick_task == T_SEED));
