@@ -278,21 +278,22 @@ module gnl_loop
   assign {ri_gen, ri_carr, ri_code} = sweep_r ? '0 : ri_q;
 
   // Core
-  logic                ram_en;
-  logic                ram_we;
-  logic                ram_alt;
-  logic  [ WORD_W-1:0] ram_word;
-  data_t               ram_wdata;
-  data_t               ram_rdata;
-  logic  [FIELD_W-1:0] field_sel;
-  data_t               field;
-  logic                out_valid;
-  logic  [  OUT_W-1:0] out_sel;
-  data_t               out_data;
-  logic                emit_valid;
-  logic  [ EMIT_W-1:0] emit_sel;
-  logic  [        4:0] emit_busy;
-  logic  [   PC_W-1:0] entry;
+  logic                 ram_en;
+  logic                 ram_we;
+  logic  [STATE_AW-1:0] ram_addr;
+  logic  [STATE_AW-1:0] base_a_r;
+  logic  [STATE_AW-1:0] base_b_r;
+  data_t                ram_wdata;
+  data_t                ram_rdata;
+  logic  [ FIELD_W-1:0] field_sel;
+  data_t                field;
+  logic                 out_valid;
+  logic  [   OUT_W-1:0] out_sel;
+  data_t                out_data;
+  logic                 emit_valid;
+  logic  [  EMIT_W-1:0] emit_sel;
+  logic  [         4:0] emit_busy;
+  logic  [    PC_W-1:0] entry;
 
   always_comb begin
     case (task_r)
@@ -304,7 +305,18 @@ module gnl_loop
     endcase
   end
 
-  gnl_loop_core u_core (
+  // Channel bases in the state RAM, WORDS words per channel
+  // The channel bases are formed a cycle after dispatch, and the core adds
+  // the word before its address register. It issues its first operation no
+  // earlier than three cycles after dispatch.
+  always_ff @(posedge i_clk) begin
+    base_a_r <= STATE_AW'(ch_a_r) * STATE_AW'(WORDS);
+    base_b_r <= STATE_AW'(ch_b_r) * STATE_AW'(WORDS);
+  end
+
+  gnl_loop_core #(
+      .ADDR_W(STATE_AW)
+  ) u_core (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (disp_r == D_SETUP),
@@ -314,8 +326,9 @@ module gnl_loop
       .i_field     (field),
       .o_ram_en    (ram_en),
       .o_ram_we    (ram_we),
-      .o_ram_alt   (ram_alt),
-      .o_ram_word  (ram_word),
+      .i_ram_base_a(base_a_r),
+      .i_ram_base_b(base_b_r),
+      .o_ram_addr  (ram_addr),
       .o_ram_wdata (ram_wdata),
       .i_ram_rdata (ram_rdata),
       .o_out_valid (out_valid),
@@ -326,20 +339,7 @@ module gnl_loop
       .i_emit_busy (emit_busy)
   );
 
-  // Channel state, WORDS words per channel
-  // The channel bases are formed a cycle after dispatch. The core reaches the
-  // RAM no earlier than three cycles after dispatch.
-  logic [STATE_AW-1:0] base_a_r;
-  logic [STATE_AW-1:0] base_b_r;
-  logic [STATE_AW-1:0] ram_addr;
-
-  always_ff @(posedge i_clk) begin
-    base_a_r <= STATE_AW'(ch_a_r) * STATE_AW'(WORDS);
-    base_b_r <= STATE_AW'(ch_b_r) * STATE_AW'(WORDS);
-  end
-
-  assign ram_addr = (ram_alt ? base_b_r : base_a_r) + STATE_AW'(ram_word);
-
+  // Channel state
   gnl_ram_1p #(
       .WIDTH(DW),
       .DEPTH(STATE_DEPTH)

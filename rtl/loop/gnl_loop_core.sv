@@ -5,7 +5,9 @@
 // unit has its own write port into the register file.
 module gnl_loop_core
   import gnl_loop_pkg::*;
-(
+#(
+    parameter int unsigned ADDR_W = 12
+) (
     input  logic                i_clk,
     input  logic                i_rst_n,
     input  logic                i_start,
@@ -15,8 +17,9 @@ module gnl_loop_core
     input  data_t               i_field,
     output logic                o_ram_en,
     output logic                o_ram_we,
-    output logic                o_ram_alt,
-    output logic  [ WORD_W-1:0] o_ram_word,
+    input  logic  [ ADDR_W-1:0] i_ram_base_a,
+    input  logic  [ ADDR_W-1:0] i_ram_base_b,
+    output logic  [ ADDR_W-1:0] o_ram_addr,
     output data_t               o_ram_wdata,
     input  data_t               i_ram_rdata,
     output logic                o_out_valid,
@@ -218,12 +221,16 @@ module gnl_loop_core
   );
 
   // State RAM requests, registered on the way out
-  logic            ld_valid_r[2];
-  logic [RA_W-1:0] ld_rd_r   [2];
-  logic            mem_op;
-  logic            mem_write;
+  logic              ld_valid_r[2];
+  logic [  RA_W-1:0] ld_rd_r   [2];
+  logic              mem_op;
+  logic              mem_write;
 
-  assign mem_op    = issue && (uop_r.op inside {U_LD, U_LDX, U_ST, U_STX});
+  logic [WORD_W-1:0] ram_word;
+
+  assign ram_word  = (uop_r.op == U_LDX || uop_r.op == U_STX) ?
+                     uop_r.imm[WORD_W-1:0] + b_val[WORD_W-1:0] : uop_r.imm[WORD_W-1:0];
+  assign mem_op = issue && (uop_r.op inside {U_LD, U_LDX, U_ST, U_STX});
   assign mem_write = (uop_r.op == U_ST || uop_r.op == U_STX);
 
   always_ff @(posedge i_clk) begin
@@ -237,9 +244,7 @@ module gnl_loop_core
       ld_valid_r[1] <= ld_valid_r[0];
     end
     o_ram_we <= mem_write;
-    o_ram_alt <= uop_r.imm[ALT_CH_BIT];
-    o_ram_word  <= (uop_r.op == U_LDX || uop_r.op == U_STX) ?
-                   uop_r.imm[WORD_W-1:0] + b_val[WORD_W-1:0] : uop_r.imm[WORD_W-1:0];
+    o_ram_addr <= (uop_r.imm[ALT_CH_BIT] ? i_ram_base_b : i_ram_base_a) + ADDR_W'(ram_word);
     o_ram_wdata <= a_val;
     ld_rd_r[0] <= uop_r.rd;
     ld_rd_r[1] <= ld_rd_r[0];
