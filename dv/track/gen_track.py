@@ -90,7 +90,7 @@ def main():
     parser.add_argument("--seed", type=int, default=300)
     parser.add_argument("--ms", type=int, default=300, help="measured window")
     parser.add_argument("--settle-ms", type=int, default=0, help="tracking before the measured window")
-    parser.add_argument("--pair-cycles", type=int, default=15, help="core cycles per L1 pair")
+    parser.add_argument("--pair-cycles", type=int, default=20, help="core cycles per L1 pair")
     parser.add_argument("--cn0", type=float, default=30.0)
     parser.add_argument("--ramp", type=float, default=20.0)
     parser.add_argument("--fll", type=int, choices=(0, 1), default=0)
