@@ -1,34 +1,42 @@
 Tracking results
 ================
 
-The tracking target is measured on the full-size RTL (48 L1 and 24 L5
-channels, EN_MPMON = 1) in a harness of gnl_code, gnl_trk and gnl_loop, wired
-to each other as gnl_top wires them. The testbench stands in for gnl_time. It
-writes each channel's C/A code setup into gnl_code and its loop configuration
-into gnl_loop, commits a start to gnl_trk and sends gnl_loop the matching
-reinit, exactly as a host START would. It then plays a sample file into
-gnl_trk and arms a measurement epoch every millisecond. The requirement reads:
-at 30 dB-Hz under a 20 Hz/s Doppler ramp, no cycle slip over 300 ms, and RMS
-code error at most 0.05 chip and within 1.5 times textbook DLL jitter.
+The tracking target is measured on the RTL of gnl_code, gnl_trk and gnl_loop,
+wired to each other as gnl_top wires them, with the testbench standing in for
+gnl_time. It writes each channel's C/A code setup into gnl_code and its loop
+configuration into gnl_loop, commits a start to gnl_trk and sends gnl_loop the
+matching reinit, exactly as a host START would. It then plays a sample file
+into gnl_trk and arms a measurement epoch every millisecond. The requirement
+reads: at 30 dB-Hz under a 20 Hz/s Doppler ramp, no cycle slip over 300 ms,
+and RMS code error at most 0.05 chip and within 1.5 times textbook DLL jitter.
 
 How the runs work
 -----------------
 
-A stream is one sample file that carries four C/A signals, and four channels
-track them, one channel per signal. We use three streams with their own
-seeds, so each figure pools twelve runs of 300 ms. Each signal has its own
-PRN, a Doppler drawn from plus or minus 4 kHz, a ramp of plus or minus
-20 Hz/s, its own carrier and code phases and its own 50 bit/s data. Every run
-starts at the true code phase, carrier phase and rates, on the pair where its
-code starts chip 0. The four starts lie 511 pairs apart, so the dumps do not
-reach the loop engine together.
+A stream is one sample file that carries six C/A signals, and six channels
+track them, one channel per signal. Two streams with their own seeds give
+twelve runs. Each signal has its own PRN, a Doppler drawn from plus or minus
+4 kHz, a ramp of plus or minus 20 Hz/s, its own carrier and code phases and
+its own 50 bit/s data. Every run starts at the true code phase, carrier phase
+and rates, and then tracks for 800 ms. The first 500 ms let the loops settle
+and the last 300 ms are measured.
 
-Pairs enter gnl_trk every 60 cycles, which is the fastest rate the sample
-path can deliver (one input sample every third core cycle). Blanked L5 pairs
-arrive every 12 cycles as gnl_dec would send them, although no L5 channel is
-enabled, because a measurement epoch in this build ends only after both bands'
-passes. The harness checks that no pair ring overruns, no dump is dropped and
-no loop update is late.
+The settling time matters because the DLL is slow. A first-order loop of
+noise bandwidth ``Bn`` has a time constant of ``1 / (4 Bn)``, 0.25 s at
+1 Hz, and a run that starts with no code error only reaches the loop's
+steady jitter after a few time constants (its variance grows as
+``1 - exp(-2 t / tau)``). A 300 ms run measured from its start therefore
+shows well under half the steady jitter. After 500 ms of settling the
+measured window holds about 97% of the steady variance at the bandwidth we
+measure at 30 dB-Hz (0.73 Hz, below).
+
+The harness is built with 8 L1 channels and one L5 channel, with the
+default ``EN_L5 = 1`` and ``EN_MPMON = 1``, and pairs enter gnl_trk every 20
+cycles, three times faster than the fastest front-end rate. Blanked L5 pairs
+arrive every 4 cycles, because a measurement epoch in this build ends only
+after both bands' passes. Six channels need 7 cycles per L1 pass, so the
+datapath keeps up, and the harness checks that no pair ring overruns, no dump
+is dropped and no loop update is late.
 
 The samples come from ``dv/track/track_signal.py``. Every 4.092 Msps sample
 is the mean of the signal over its own interval, which is what gnl_dec's
@@ -36,7 +44,7 @@ is the mean of the signal over its own interval, which is what gnl_dec's
 and are checked against the LFSR setup that gnl_code receives. Data bits
 change on code epochs. White complex noise sets each signal to 30 dB-Hz, and
 both components are requantized to 3 bits with a step that puts 7.87% of the
-values in the outer levels (the level loop's nominal target). The other three
+values in the outer levels (the level loop's nominal target). The other five
 signals of a stream raise the noise by about 0.005 dB, which we ignore.
 
 Measuring the errors
@@ -46,10 +54,10 @@ Each epoch gives one ``meas_t`` per channel, holding the NCO state at the
 first sample of the epoch pair. The code error is ``code_chip + code_frac /
 2^32`` less the true code phase at the start of that sample, wrapped to plus
 or minus half a code period. The carrier error is ``carr_cycles + carr_phase /
-2^32`` less the true carrier phase at the centre of that sample, because each
-sample carries the carrier averaged over its interval. A run has a cycle slip
-when its carrier error reaches half a cycle at any epoch. The RMS code error
-pools the 300 epochs of every run after its start (3,600 in all).
+2^32`` less the true carrier phase at the centre of that sample. A run has a
+cycle slip when its carrier error moves half a cycle from its start at any
+epoch of the 800 ms, so a slip while settling also counts. The RMS code
+error pools the 300 measured epochs of every run (3,600 in all).
 
 The textbook jitter is the noncoherent early-minus-late power DLL jitter for a
 wide front end, from Understanding GPS: Principles and Applications (second
@@ -59,40 +67,28 @@ edition), section 5.6.3, equation 5.23:
 
    \sigma = \sqrt{\frac{B_n}{2\,C/N_0}\,D\left(1 + \frac{2}{T\,C/N_0\,(2 - D)}\right)}\ \text{chips}
 
-.. list-table::
-   :header-rows: 1
-
-   * - Parameter
-     - Value
-     - Source
-   * - D, early-late spacing
-     - 1 chip
-     - tap offsets -128 and +128 (1/256 chip) of taps 2 and 4
-   * - B_n, DLL noise bandwidth
-     - 1.006 Hz
-     - ``dll_k1 = 66`` with ``B_n = dll_k1 N / (2^28 T)`` and N = 4,092
-   * - T, integration time
-     - 1 ms
-     - one dump per code period
-   * - C/N0
-     - 30 dB-Hz
-     - the signal
-
-This gives 0.0388 chip, so the pooled RMS must stay below 0.05 chip and
-0.058 chip, and the first is the tighter bound.
+with an early-late spacing D of one chip (tap offsets +128 and -128 of taps 2
+and 4), T = 1 ms and C/N0 = 30 dB-Hz. We take ``B_n`` as the DLL noise
+bandwidth measured at 30 dB-Hz (test ``loop_bn_30``, below), which is
+0.732 Hz, where ``dll_k1 = 66`` programs 1.006 Hz. The textbook jitter is
+then 0.0331 chip (0.0388 chip at the programmed bandwidth). A ratio far
+below one would mean that the loop is narrower than measured or that the
+runs are not in steady state, so the check also fails a ratio below 1/1.5.
 
 Loop configuration
 ------------------
 
-Every channel uses the L1 gains of the loop specification for a 15 Hz PLL, a
-5 Hz FLL and a 1 Hz DLL. The target test runs with the FLL assist off, and a
-second test repeats the same runs with it on.
+Every channel uses the host default of the loop specification, an 18 Hz
+third-order PLL, a 5 Hz FLL assist and a 1 Hz DLL. ``track_30dbhz`` runs it
+with ``fll_en = 0`` and ``track_30dbhz_fll`` with the default ``fll_en = 1``.
+The assist only acts above about 38 dB-Hz, so at 30 dB-Hz both tests run the
+same loop and give the same figures.
 
 ==============  =======
 Field           Value
 ==============  =======
-pll_k1          2625
-pll_k2          13452
+pll_k1          3612
+pll_k2          9725
 fll_k1          1312
 fll_en          0 (1 in track_30dbhz_fll)
 dll_k1          66
@@ -103,9 +99,7 @@ lock_thresh     32768
 We also hold the RTL to a floating-point model of the same loop equations
 (``dv/track/track_float.py``), one step per millisecond, with correlated
 early, prompt and late noise, the one-epoch update delay and 0.2 dB of
-implementation loss. The model takes the sign convention the loop
-specification states, a positive discriminator raising the code rate when the
-replica lags.
+implementation loss. It runs 2,000 runs of the same 800 ms.
 
 Results
 -------
@@ -115,66 +109,140 @@ Results
 
    * - Test (make target)
      - Requirement or check
-     - Measured
+     - RTL
      - Model
      - Result
    * - track_30dbhz (``make test-track_30dbhz``)
-     - No cycle slip in 300 ms, RMS code error at most 0.05 chip and 1.5
-       times the textbook jitter, at 30 dB-Hz and 20 Hz/s, FLL off
-     - 0 of 12 runs slip, RMS code error 0.0075 chip, 0.19 times the
-       textbook jitter
-     - 1.1% of runs slip, RMS 0.0068 chip
+     - No cycle slip, RMS code error at most 0.05 chip and 1.5 times the
+       textbook jitter (0.0331 chip), at 30 dB-Hz and 20 Hz/s, ``fll_en = 0``
+     - 0 of 12 runs slip in 800 ms, RMS code error 0.0470 chip over
+       3,600 epochs, 1.42 times the textbook jitter (1.21 times at the
+       programmed bandwidth)
+     - 1 of 2,000 runs slips in 800 ms, RMS code error 0.0339 chip, 1.03
+       times
      - pass
    * - track_30dbhz_fll (``make test-track_30dbhz_fll``)
-     - The same with the 5 Hz FLL assist on
-     - 12 of 12 runs slip, RMS code error 0.0091 chip
-     - 99.3% of runs slip
-     - miss
+     - The same with the host default, ``fll_en = 1``
+     - the same 12 runs, figure for figure
+     - the same as above, the assist never acts at 30 dB-Hz
+     - pass
    * - track_dll_pullin (``make test-track_dll_pullin``)
-     - At 45 dB-Hz, a channel started 0.3 chip ahead and one started 0.3
-       chip behind must both end nearer the true code phase after 100 ms
-     - +0.300 to +0.231 chip and -0.300 to -0.227 chip
-     - +0.228 and -0.228 chip
+     - At 45 dB-Hz, channels started 0.3 chip ahead and 0.3 chip behind
+       end within 25% of a first-order loop at the programmed 1.006 Hz
+       after 100 ms (0.202 chip over the last five epochs)
+     - +0.151 and -0.143 chip, 25% and 29% short of the first-order loop
+     - +0.149 and -0.149 chip (floating point, 200 runs each)
+     - fail
+
+The RTL tracks without a slip, but its code error is 40% above the
+floating-point model's. Three things stand behind that gap.
+
+* The RTL's DLL discriminator is not limited to one chip as the loop
+  specification's divider is. At 30 dB-Hz the per-dump noise of the
+  discriminator is about 0.6 chip, so the limit takes a quarter off the
+  model's loop gain (0.732 Hz against 1.006 Hz) and none off the RTL's.
+  The loop engine tests stop at the first update where the two differ, so
+  the RTL's own bandwidth at 30 dB-Hz could not be measured (see below).
+* The noise power in the taps is not exactly ``NZ``. From the early,
+  prompt and late powers of the 12 runs we measure 0.99 to 1.12 times
+  ``NZ``, depending on the PRN, and a signal to noise ratio per dump of
+  0.69 to 0.86 where 30 dB-Hz would give 1.0 (an implementation loss of
+  about 1.2 dB, against the 0.2 dB in the model). With the C/N0 the runs
+  actually see, the textbook jitter at 1.006 Hz is about 0.049 chip, close
+  to what the RTL shows.
+* Per-run means of the code error reach 0.086 chip. With a time constant
+  of about 0.25 s a 300 ms window holds little more than one independent
+  sample of the slow error, so run means of that size are expected.
+
+The pull-in test fails in the model as well as in the RTL. The DLL
+discriminator is divided by the prompt's signal power at the current code
+error, ``s (1 - |e|)^2``, which is half the peak power at 0.3 chip, so the
+loop closes a large error about 1.4 times faster than a first-order loop of
+the programmed bandwidth. Near the peak, where the tracking target is
+measured, the slope is one.
+
+Measured from the start, as this page did before, the same model gives an
+RMS code error of 0.025 chip over 300 ms, three quarters of its steady
+value. That is why the runs now settle first.
+
+Loop engine measurements
+------------------------
+
+The loop engine's own tests (``dv/unit/loop``) play dumps made by the
+testbench's channel model through gnl_loop and compare every output with the
+bit-exact model of the loop specification, then hold the results to the
+figures below. The model's expected outcome is the same check run on the
+model's own outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (make target)
+     - Check
+     - RTL
+     - Model
+     - Result
+   * - loop_bn_30, loop_bn_35, loop_bn_45 (``make test-loop_bn_30`` and so on)
+     - DLL noise bandwidth within 25% of the programmed 1.006 Hz, from
+       four channels of 25 s each at 30, 35 and 45 dB-Hz
+     - not measured, the first updates differ from the model (the
+       discriminator's range and rounding)
+     - 0.732, 1.098 and 1.029 Hz
+     - fail (30 dB-Hz also fails in the model)
+   * - loop_fll_pullin (``make test-loop_fll_pullin``)
+     - Four hand-offs at 35 dB-Hz, started 30 Hz off with ``fll_en = 1``,
+       lock within 1 s and stay locked to 2 s
+     - the same as the model, bit for bit
+     - every channel is pulled in, but all four unlock again after the
+       first lock and two slip 2.6 and 4.4 cycles; the assist never acts
+       below 38 dB-Hz
+     - fail
+   * - loop_halfslip (``make test-loop_halfslip``)
+     - A half-cycle slip at mid-bit after bit sync is counted once
+     - differs from the model at the first block end after bit sync
+     - 0 before, 1 after
+     - fail
+   * - loop_sidelobe (``make test-loop_sidelobe``)
+     - Replicas held 0.5, -0.5 and 0.75 chip off the peak set the sidelobe
+       flag, 0.25 chip does not
+     - as expected, bit for bit
+     - as expected
+     - pass
+   * - loop_seed_l5 (``make test-loop_seed_l5``)
+     - Four seeds from an L1 channel on a noise-free signal start within
+       0.02 L5 chip of the true L5 phase
+     - errors of 0.00001 to 0.00002 L5 chip
+     - the same
+     - pass
+   * - loop_l5_nh (``make test-loop_l5_nh``)
+     - Host-started L5 channels on the NH20 pilot reach bit sync on the
+       right NH phase and read C/N0 within 1 dB at 40 dB-Hz
+     - 40.11 to 40.20 dB-Hz, bit for bit
+     - the same
      - pass
 
-One finding explains the miss.
-
-The FLL assist of the example gains cannot hold phase lock at 30 dB-Hz with
-1 ms dumps. The frequency discriminator is so noisy there that the FLL kicks
-the NCO frequency by a few hertz every millisecond, and every run lost the
-phase by half a cycle between 40 and 96 ms after its start. The
-floating-point model does the same, so this is a property of the
-configuration and not of the RTL. Weak-signal tracking needs the assist off
-once the PLL has locked, or a much narrower FLL.
-
-The pull-in test was added because a run of 300 ms started at the true phase
-cannot show a DLL of the wrong sign. At 30 dB-Hz the normalized discriminator
-slope drops from about 4 to about 0.56 per chip, so the DLL's time constant
-grows to about 1.8 s and a drift barely starts within one run. The test did
-find such a fault: the host defaults once put the early tap at a negative
-offset, which gnl_trk reads behind the prompt, and both errors grew. The
-defaults and the spacing rule now put the early tap ahead of the prompt.
-
-The C/N0 that gnl_loop reports after 300 ms reads 23.7 to 29.1 dB-Hz. No run
-reaches bit sync in 300 ms (it needs about 32 bit transitions), so the 20 ms
-blocks straddle data bit edges and the narrow-band power reads low. This does
-not enter the target.
+The bandwidth is measured from the loop's response to its own code error.
+With ``x`` the true code error at each dump and ``u`` the DLL's share of
+the code rate that the loop engine sends back (in chips per second), we fit
+``u = K (x + v)``, take ``v`` as the equivalent code noise at the
+discriminator and form ``Bn = var(x) / (2 T var(v))``. The first second of
+each run is left out. Over 100,000 dumps the estimate scatters by about 5%.
 
 Running the tests
 -----------------
 
 ``gen_track.py`` writes the streams and ``truth.json`` in the test's build
 folder. The test's own simulation is a 5 ms run of stream 0, which shows that
-the harness comes up cleanly. ``run_track.py`` then runs the three full
-streams, three processes at a time (``TRACK_JOBS`` lowers that), and prints a
-line per run and the summary. The pull-in test runs its single stream as the
-test's own simulation and only analyses it afterwards.
+the harness comes up cleanly. ``run_track.py`` then runs the two full streams
+at once (``TRACK_JOBS`` sets how many, 2 by default) and, while they run,
+repeats the ``loop_bn_30`` measurement on the bit-exact model to get the
+bandwidth. It prints a line per run and the summary. The pull-in test runs its
+single stream as the test's own simulation and only analyses it afterwards.
 
-A 300 ms stream is 37 million core cycles and takes 5.5 to 7 minutes of CPU
-time, so each of the two 300 ms tests takes about 7 minutes when the three
-streams get a core each (the last run of track_30dbhz took 7.1 minutes). On
-the shared 8-core machine under heavy load the same tests took 11 to 17
-minutes, and the pull-in test took 3.
+An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
+time, so each of the two target tests takes a little over 3 minutes on two
+free cores. On the shared 8-core machine under a load of about 30 the last
+run of track_30dbhz took 5.7 minutes and the pull-in test 1.2 minutes.
 
 .. code-block:: text
 
