@@ -99,7 +99,7 @@ def predict(loop, spacing, cn0_dbhz, ms, ramp, runs=2000, seed=1, code_start=0.0
 
         # Code loop normalized by the prompt's signal power
         pe, pl = np.abs(early) ** 2, np.abs(late) ** 2
-        disc = np.clip((pe - pl) / (2 * signal), -1.0, 1.0)
+        disc = np.clip((pe - pl) / (2 * signal), -4.0, 4.0)
         true_doppler = doppler0 + slope * (t + 1.5 * T)
         pending = (new_rate, (new_rate - true_doppler) / CARRIER_PER_CHIP + g["dll"] * disc)
         previous = prompt

@@ -241,10 +241,10 @@ class LoopModel:
         il, ql = tap(d, TAP_L)
         pe = s48(mul(ie, ie, 0) + mul(qe, qe, 0))
         pl = s48(mul(il, il, 0) + mul(ql, ql, 0))
-        dd = div(s48(pe - pl), wrap48(spow << 1))
+        dd = div(s48(pe - pl), wrap48(spow << 3))
         c.dlld = dd
         aid = mul(r, AID_L5 if band else AID_L1, 37)
-        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 10)), 32)
+        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 8)), 32)
         out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
 
         # Bit synchronization, from the NH20 code on L5
