@@ -26,9 +26,9 @@ noise bandwidth ``Bn`` has a time constant of ``1 / (4 Bn)``, 0.25 s at
 1 Hz, and a run that starts with no code error only reaches the loop's
 steady jitter after a few time constants (its variance grows as
 ``1 - exp(-2 t / tau)``). A 300 ms run measured from its start therefore
-shows well under half the steady jitter. After 500 ms of settling the
-measured window holds about 97% of the steady variance at the bandwidth we
-measure at 30 dB-Hz (0.73 Hz, below).
+shows well below the steady jitter. After 500 ms of settling the measured
+window holds about 99% of the steady variance at the bandwidth we measure at
+30 dB-Hz (1.09 Hz, below).
 
 The harness is built with 8 L1 channels and one L5 channel, with the
 default ``EN_L5 = 1`` and ``EN_MPMON = 1``, and pairs enter gnl_trk every 20
@@ -70,8 +70,8 @@ edition), section 5.6.3, equation 5.23:
 with an early-late spacing D of one chip (tap offsets +128 and -128 of taps 2
 and 4), T = 1 ms and C/N0 = 30 dB-Hz. We take ``B_n`` as the DLL noise
 bandwidth measured at 30 dB-Hz (test ``loop_bn_30``, below), which is
-0.732 Hz, where ``dll_k1 = 66`` programs 1.006 Hz. The textbook jitter is
-then 0.0331 chip (0.0388 chip at the programmed bandwidth). A ratio far
+1.088 Hz, where ``dll_k1 = 66`` programs 1.006 Hz. The textbook jitter is
+then 0.0404 chip (0.0388 chip at the programmed bandwidth). A ratio far
 below one would mean that the loop is narrower than measured or that the
 runs are not in steady state, so the check also fails a ratio below 1/1.5.
 
@@ -114,11 +114,11 @@ Results
      - Result
    * - track_30dbhz (``make test-track_30dbhz``)
      - No cycle slip, RMS code error at most 0.05 chip and 1.5 times the
-       textbook jitter (0.0331 chip), at 30 dB-Hz and 20 Hz/s, ``fll_en = 0``
+       textbook jitter (0.0404 chip), at 30 dB-Hz and 20 Hz/s, ``fll_en = 0``
      - 0 of 12 runs slip in 800 ms, RMS code error 0.0470 chip over
-       3,600 epochs, 1.42 times the textbook jitter (1.21 times at the
+       3,600 epochs, 1.16 times the textbook jitter (1.21 times at the
        programmed bandwidth)
-     - 1 of 2,000 runs slips in 800 ms, RMS code error 0.0339 chip, 1.03
+     - 1 of 2,000 runs slips in 800 ms, RMS code error 0.0415 chip, 1.03
        times
      - pass
    * - track_30dbhz_fll (``make test-track_30dbhz_fll``)
@@ -134,25 +134,22 @@ Results
      - +0.149 and -0.149 chip (floating point, 200 runs each)
      - fail
 
-The RTL tracks without a slip, but its code error is 40% above the
-floating-point model's. Three things stand behind that gap.
+The RTL tracks without a slip, and its code error is 13% above the
+floating-point model's. Two things stand behind that gap.
 
-* The RTL's DLL discriminator is not limited to one chip as the loop
-  specification's divider is. At 30 dB-Hz the per-dump noise of the
-  discriminator is about 0.6 chip, so the limit takes a quarter off the
-  model's loop gain (0.732 Hz against 1.006 Hz) and none off the RTL's.
-  The loop engine tests stop at the first update where the two differ, so
-  the RTL's own bandwidth at 30 dB-Hz could not be measured (see below).
-* The noise power in the taps is not exactly ``NZ``. From the early,
-  prompt and late powers of the 12 runs we measure 0.99 to 1.12 times
-  ``NZ``, depending on the PRN, and a signal to noise ratio per dump of
-  0.69 to 0.86 where 30 dB-Hz would give 1.0 (an implementation loss of
-  about 1.2 dB, against the 0.2 dB in the model). With the C/N0 the runs
-  actually see, the textbook jitter at 1.006 Hz is about 0.049 chip, close
-  to what the RTL shows.
-* Per-run means of the code error reach 0.086 chip. With a time constant
-  of about 0.25 s a 300 ms window holds little more than one independent
-  sample of the slow error, so run means of that size are expected.
+* The implementation loss is larger than the model's 0.2 dB. From the
+  early, prompt and late powers of the 12 runs we measure a signal to noise
+  ratio per dump of 0.69 to 0.86 where 30 dB-Hz would give 1.0, about
+  1.2 dB of loss from the 3-bit samples and the rounded correlation peak.
+  At the C/N0 the runs actually see, the textbook jitter at 1.088 Hz is
+  about 0.050 chip.
+* The noise power in the taps is not exactly ``NZ``. We measure 0.99 to
+  1.12 times ``NZ``, depending on the PRN, and the excess reads as signal
+  power, so the loop gains of those channels are up to 15% low at 30 dB-Hz.
+
+Per-run means of the code error reach 0.086 chip. With a time constant of
+about 0.23 s a 300 ms window holds little more than one independent sample
+of the slow error, so run means of that size are expected.
 
 The pull-in test fails in the model as well as in the RTL. The DLL
 discriminator is divided by the prompt's signal power at the current code
@@ -162,8 +159,9 @@ the programmed bandwidth. Near the peak, where the tracking target is
 measured, the slope is one.
 
 Measured from the start, as this page did before, the same model gives an
-RMS code error of 0.025 chip over 300 ms, three quarters of its steady
-value. That is why the runs now settle first.
+RMS code error of 0.035 chip over 300 ms, 84% of its steady value, and the
+earlier loop with its slope falling to a seventh at 30 dB-Hz showed far
+less. That is why the runs now settle first.
 
 Loop engine measurements
 ------------------------
@@ -185,10 +183,9 @@ model's own outputs.
    * - loop_bn_30, loop_bn_35, loop_bn_45 (``make test-loop_bn_30`` and so on)
      - DLL noise bandwidth within 25% of the programmed 1.006 Hz, from
        four channels of 25 s each at 30, 35 and 45 dB-Hz
-     - not measured, the first updates differ from the model (the
-       discriminator's range and rounding)
-     - 0.732, 1.098 and 1.029 Hz
-     - fail (30 dB-Hz also fails in the model)
+     - 1.088, 1.155 and 1.029 Hz, bit for bit with the model
+     - the same
+     - pass
    * - loop_fll_pullin (``make test-loop_fll_pullin``)
      - Four hand-offs at 35 dB-Hz, started 30 Hz off with ``fll_en = 1``,
        lock within 1 s and stay locked to 2 s
@@ -242,7 +239,8 @@ single stream as the test's own simulation and only analyses it afterwards.
 An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
 time, so each of the two target tests takes a little over 3 minutes on two
 free cores. On the shared 8-core machine under a load of about 30 the last
-run of track_30dbhz took 5.7 minutes and the pull-in test 1.2 minutes.
+runs of track_30dbhz and track_30dbhz_fll took 5.4 to 7.7 minutes and the
+pull-in test half a minute.
 
 .. code-block:: text
 
