@@ -268,6 +268,14 @@ def check_l5_nh(scn, fail):
             fail("l5_nh: channel %d locked %d bit sync %d C/N0 %.2f" % (res["ch"], locked, bsync, cn0))
 
 
+def check_bitsync(scn, fail):
+    stats = records("Q")[-len(scn["edges"]):]
+    for edge, sync, q in zip(scn["edges"], scn["sync"], stats):
+        print("data edge on bin %2d: bit sync %d, model edge %d" % (edge, q[1], sync & 31))
+        if q[1] != 1 or (sync & 31) != edge:
+            fail("bit sync with the edge on bin %d: bit sync %d, model edge %d" % (edge, q[1], sync & 31))
+
+
 def main():
     scn = json.load(open("scenario.json"))
     errors = []

@@ -558,6 +558,26 @@ def scenario_l5_nh(args, w, rng):
     return dict(results=res)
 
 
+def scenario_bitsync(args, w, rng):
+    """L1 bit sync with the data edge on chosen histogram bins, perfect carrier and code."""
+    cfg = default_cfg(0, alpha=5)
+    edges = [7, 15, 3, 19]
+    sims = []
+    for ch, edge in enumerate(edges):
+        w.cfg(ch, cfg)
+        w.reinit(ch, 1, 0, nominal_code(0))
+        # Dump n > 0 sits in bin n - 1, and a bit starts where (n + offset) is a multiple of 20
+        sims.append(SimChannel(rng, ch, 0, args.cn0, 0.0, 0.0, phase=0.0, bit_offset=(-edge - 1) % 20,
+                               fast_noise=True))
+    for n in range(args.ms):
+        for sim in sims:
+            sim.theta = 0.0
+            sim.code_err = 0.0
+            w.dump(sim.step(0, nominal_code(0), 1, partial=(n == 0)))
+    status = [w.status(ch) for ch in range(len(edges))]
+    return dict(edges=edges, status=status, sync=[w.model.ch[ch].sync for ch in range(len(edges))])
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("scenario")
