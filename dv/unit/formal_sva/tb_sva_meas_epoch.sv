@@ -28,7 +28,6 @@ module tb_sva_meas_epoch;
   logic [4:0]        burst_left;
   logic              burst_done;
   bit                refuse_epoch;
-  int unsigned       refused_at;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -110,6 +109,7 @@ module tb_sva_meas_epoch;
   logic              meas_valid;
   meas_t             meas;
   logic              meas_done;
+  logic              meas_abandon;
   logic [1:0]        overrun;
   logic              late_upd;
   logic              dump_drop;
@@ -149,6 +149,7 @@ module tb_sva_meas_epoch;
       .o_meas_valid    (meas_valid),
       .o_meas          (meas),
       .o_meas_done     (meas_done),
+      .o_meas_abandon  (meas_abandon),
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
@@ -181,6 +182,7 @@ module tb_sva_meas_epoch;
       .i_meas_valid    (meas_valid),
       .i_meas          (meas),
       .i_meas_done     (meas_done),
+      .i_meas_abandon  (meas_abandon),
       .o_mrec_valid    (mrec_valid),
       .o_mrec          (mrec),
       .o_mrec_sc       (mrec_sc),
@@ -204,11 +206,20 @@ module tb_sva_meas_epoch;
   assign chip_valid = chip_pipe[2];
 
   // Epoch bookkeeping: open from the arm to the completion, the epoch pair
-  // of each band, the channels that wrote and the records in write order
+  // of each band and whether o_overrun refused it, the channels that wrote
+  // and the records in write order. An abandoned epoch forgets its records.
+  localparam int unsigned MEAS_END_BOUND = (2 * RING_DEPTH + 1) * (NUM_CH + 12) + 16;
+
   logic              arm_q;
   logic              open_r;
   logic              done_seen;
+  logic              done_q;
+  logic              abandoned;
   logic [1:0]        landed;
+  logic [1:0]        land_q;
+  logic [1:0]        accepted;
+  logic [1:0]        refused;
+  int unsigned       wait_cycles;
   logic [NUM_CH-1:0] wrote;
   logic [NUM_CH-1:0] held;
   logic [NUM_CH-1:0] held_next;
@@ -221,6 +232,10 @@ module tb_sva_meas_epoch;
   int unsigned       epochs;
   int unsigned       records;
   int unsigned       partial_epochs;
+  int unsigned       abandoned_epochs;
+  int unsigned       dropped_records;
+  int unsigned       kept_after_refusal;
+  int unsigned       records_after_refusal;
 
   assign arm_rise = meas_arm && !arm_q;
   assign epoch_land[BAND_L1] = l1_valid && meas_arm && l1_sc == meas_sc;
@@ -230,6 +245,13 @@ module tb_sva_meas_epoch;
     held_next = held & ch_enabled;
     if (epoch_land[BAND_L1]) held_next = (held_next & 3'b100) | (ch_enabled & 3'b011);
     if (epoch_land[BAND_L5]) held_next = (held_next & 3'b011) | (ch_enabled & 3'b100);
+  end
+
+  // The first refused L5 epoch pair
+  bit epoch_refused = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (land_q[BAND_L5] && overrun[BAND_L5]) epoch_refused <= 1'b1;
   end
 
   logic shown_ok;
@@ -246,7 +268,13 @@ module tb_sva_meas_epoch;
       arm_q <= 1'b0;
       open_r <= 1'b0;
       done_seen <= 1'b0;
+      done_q <= 1'b0;
+      abandoned <= 1'b0;
       landed <= '0;
+      land_q <= '0;
+      accepted <= '0;
+      refused <= '0;
+      wait_cycles <= 0;
       wrote <= '0;
       held <= '0;
       enabled_q <= '0;
@@ -254,13 +282,23 @@ module tb_sva_meas_epoch;
       epochs <= 0;
       records <= 0;
       partial_epochs <= 0;
+      abandoned_epochs <= 0;
+      dropped_records <= 0;
+      kept_after_refusal <= 0;
+      records_after_refusal <= 0;
     end else begin
       arm_q <= meas_arm;
+      done_q <= meas_done;
       enabled_q <= ch_enabled;
+      land_q <= epoch_land;
       if (arm_rise) begin
         open_r <= 1'b1;
         done_seen <= 1'b0;
+        abandoned <= 1'b0;
         landed <= '0;
+        accepted <= '0;
+        refused <= '0;
+        wait_cycles <= 0;
         wrote <= '0;
         held <= '0;
         epoch_sc <= meas_sc;
@@ -272,16 +310,26 @@ module tb_sva_meas_epoch;
           open_r <= 1'b0;
           epochs <= epochs + 1;
           if (ch_enabled != '0 && ch_enabled != '1) partial_epochs <= partial_epochs + 1;
+          if (meas_abandon) abandoned_epochs <= abandoned_epochs + 1;
+          else if (epoch_refused) kept_after_refusal <= kept_after_refusal + 1;
         end
-        if (meas_valid) begin
+        if (meas_done && meas_abandon) begin
+          abandoned <= 1'b1;
+          dropped_records <= dropped_records + written.size();
+          written.delete();
+        end else if (meas_valid) begin
           wrote[meas.ch[1:0]] <= 1'b1;
           written.push_back(meas);
         end
         landed <= landed | epoch_land;
+        accepted <= accepted | (land_q & ~overrun);
+        refused <= refused | (land_q & overrun);
         held <= held_next;
+        if (landed == 2'b11 && !done_seen && !meas_done) wait_cycles <= wait_cycles + 1;
         if (mrec_valid && mrec_ready) begin
           shown <= shown + 1;
           records <= records + 1;
+          if (epoch_refused) records_after_refusal <= records_after_refusal + 1;
         end
       end
     end
@@ -290,26 +338,39 @@ module tb_sva_meas_epoch;
   // gnl_trk writes only the armed epoch, once per channel, after its pair
   a_write_armed :
   assert property (@(posedge clk) disable iff (!rst_n) meas_valid |-> meas_arm && open_r && !meas_done);
-  a_write_landed :
-  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |-> landed[meas.band]);
+  a_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |-> accepted[meas.band]);
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) meas_valid |-> !wrote[meas.ch[1:0]]);
   a_write_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
     meas_valid |-> ch_enabled[meas.ch[1:0]] || enabled_q[meas.ch[1:0]]);
-  // Completion only when every channel enabled at the epoch has written
+  // Completion after both epoch pairs, abandoned exactly when one was refused,
+  // and otherwise with every channel enabled at the epoch written
+  a_done_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_done |-> open_r && landed == 2'b11);
+  a_abandon_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_abandon |-> meas_done);
+  a_abandon_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_done |-> meas_abandon == (refused != '0));
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    meas_done |-> open_r && landed == 2'b11 && (held & ~wrote) == '0);
+    meas_done && !meas_abandon |-> (held & ~wrote) == '0);
+  a_epoch_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < MEAS_END_BOUND);
   // The buffer is shown only after completion, in write order, with the epoch SC
   a_shown_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) mrec_valid |-> !open_r);
+  assert property (@(posedge clk) disable iff (!rst_n) mrec_valid |-> !open_r && !abandoned);
   a_shown_record :
   assert property (@(posedge clk) disable iff (!rst_n) mrec_valid |-> shown_ok);
   a_all_shown :
   assert property (@(posedge clk) disable iff (!rst_n) arm_rise |-> shown == written.size());
   a_arm_held :
   assert property (@(posedge clk) disable iff (!rst_n) arm_q && open_r |-> meas_arm && meas_sc == epoch_sc);
+  a_arm_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q |-> !meas_arm);
+  a_abandon_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q && abandoned |-> evt_meas_skip && !evt_meas_rec);
 
   // Host: registers, then starts and disables at random
   task automatic bus_write_reg(input logic [15:0] addr, input logic [31:0] data);
@@ -383,18 +444,6 @@ module tb_sva_meas_epoch;
     end
   end
 
-  // The epoch pair itself must be the one refused
-  logic epoch_land_q = 1'b0;
-  bit   epoch_refused = 1'b0;
-
-  always_ff @(posedge clk) begin
-    epoch_land_q <= epoch_land[BAND_L5];
-    if (epoch_land_q && overrun[BAND_L5] && !epoch_refused) begin
-      epoch_refused <= 1'b1;
-      refused_at <= epochs;
-    end
-  end
-
   initial begin
     refuse_epoch = $test$plusargs("refuse_epoch");
     wait (rst_n);
@@ -403,17 +452,19 @@ module tb_sva_meas_epoch;
     $display("%0d epochs, %0d with some channels enabled, %0d records shown", epochs, partial_epochs, records);
     if (refuse_epoch) begin
       // Epochs after the refused pair must still be measured
-      $display("%0d epochs completed after the refused epoch pair", epochs - refused_at);
-      if (!epoch_refused) begin
-        $error("no epoch pair was refused");
+      $display("%0d epochs abandoned with %0d records dropped", abandoned_epochs, dropped_records);
+      $display("%0d epochs completed and %0d records shown after the refused epoch pair",
+               kept_after_refusal, records_after_refusal);
+      if (!epoch_refused || abandoned_epochs == 0 || dropped_records == 0) begin
+        $error("no epoch pair was refused, or its epoch dropped no record");
         $display("TEST FAILED");
-      end else if (epochs - refused_at < 100) begin
+      end else if (kept_after_refusal < 100 || records_after_refusal < 100) begin
         $error("measurement epochs stopped after a refused epoch pair");
         $display("TEST FAILED");
       end else begin
         $display("TEST PASSED");
       end
-    end else if (epochs < 300 || partial_epochs < 50 || records < 300) begin
+    end else if (epochs < 300 || partial_epochs < 50 || records < 300 || abandoned_epochs != 0) begin
       $error("too few epochs or records");
       $display("TEST FAILED");
     end else begin
