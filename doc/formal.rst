@@ -151,28 +151,45 @@ Epoch latch (meas_epoch)
 ------------------------
 
 The latch rule spans two units, so it is proved in two halves that meet at
-the epoch request (o_meas_arm with o_meas_sc) and its completion
-(o_meas_done into i_meas_done). Each half assumes of the other exactly what
-the other half asserts.
+the epoch request (o_meas_arm with o_meas_sc) and its end (o_meas_done and
+o_meas_abandon into i_meas_done and i_meas_abandon). Each half assumes of the
+other exactly what the other half asserts.
+
+An epoch normally ends with a record from every channel enabled at it, and
+the time base then presents those records in write order. When a full pair
+ring refuses an epoch pair, gnl_trk still ends the epoch, with o_meas_abandon
+high, and the time base drops whatever records the other band already wrote.
+Both halves allow this at any time, so the proofs cover kept and abandoned
+epochs in any order.
 
 The latch task runs gnl_time_base with NUM_CH = 3. The bus, SC and sample
 inputs are free, and the comparison of the next epoch with SC is cut, so an
 epoch may be armed at any time and at any SC. From gnl_trk we assume that it
-writes only while an epoch is armed and not yet complete, at most one record
-per channel, and completes each armed epoch once. One record index of each
-epoch is tagged.
+writes only while an epoch is armed and not yet ended, at most one record per
+channel, ends each armed epoch once, and raises i_meas_abandon only together
+with i_meas_done. One record index of each epoch is tagged. An abandon clears
+the harness's count of written records and the tag, because none of them may
+be presented.
 
 ============================  =================================================================
 Assertion                     Meaning
 ============================  =================================================================
-a_shown_after_done            No record is shown while its epoch is still open
-a_shown_written               No more records are shown than were written
-a_shown_sc                    Every record shown carries the SC of its own epoch
-a_tag_valid, a_tag_record     Record K shown is record K written (channel, band, gen, ms_count)
-a_all_shown                   Every record of an epoch is shown before the next one is armed
-a_arm_held                    The request and its SC hold until completion
-c_three, c_two_epochs         Covers: a third record shown, a second epoch armed after two
+a_shown_after_done            No record is presented while its epoch is still open
+a_shown_kept                  No record is presented for an abandoned epoch
+a_shown_written               No more records are presented than were written (none after an
+                              abandon)
+a_shown_sc                    Every record presented carries the SC of its own epoch
+a_tag_valid, a_tag_record     Record K presented is record K written (channel, band, gen,
+                              ms_count)
+a_all_shown                   Every record of a kept epoch is presented before the next one is
+                              armed
+a_arm_held                    The request and its SC hold until the epoch ends
+a_arm_drop                    The request is low in the cycle after the end
+a_abandon_skip                An abandoned epoch raises the skip event and not the record event
+c_three, c_two_epochs         Covers: a third record presented, a second epoch armed after two
                               records
+c_abandon, c_after_abandon    Covers: an epoch abandoned after two records, and the second
+                              record of the next epoch presented after that
 ============================  =================================================================
 
 The trk task runs gnl_trk with two L1 channels and one L5 channel. Pairs
@@ -181,46 +198,74 @@ equality with i_meas_sc matters. To keep the proof small, the channel state,
 the pending commit and update words, the reciprocal units and the start-time
 comparison are cut, so every service may start, disable or run on from any
 state. A cut start is allowed only when a start commit is pending. From
-gnl_time_base we assume that the request holds until completion and drops
+gnl_time_base we assume that the request holds until the epoch ends and drops
 after it, and that the epoch pair of each band lands once while armed, after
-the arming cycle. We also assume that the epoch pair is never refused (see
-Weaknesses).
+the arming cycle. Pair landings are otherwise free, so any epoch pair may
+find its ring full. The harness learns of a refusal from o_overrun in the
+cycle after the landing, as the specification gives it, and never from inside
+the scheduler.
 
 ============================  =================================================================
 Assertion                     Meaning
 ============================  =================================================================
 a_write_armed                 A record is written only while the epoch is armed and open
-a_write_landed                Only after the epoch pair of the record's band has landed
+a_write_accepted              Only after the epoch pair of the record's band was accepted
 a_write_channel               The record names a channel of its band
 a_write_once                  Each channel writes at most once per epoch
 a_write_enabled               Only a channel that is enabled, or was in the cycle before, writes
-a_done_armed                  Completion comes once per armed epoch
-a_done_landed                 Completion comes after both bands' epoch pairs landed
-a_done_complete               Every channel enabled from its band's epoch landing up to and
-                              including the completion cycle has written
-c_done, c_second              Covers: a completion after all three channels wrote, a second
-                              epoch armed
+a_done_armed                  The end comes once per armed epoch
+a_done_landed                 The end comes after both bands' epoch pairs landed
+a_abandon_with_done           o_meas_abandon is high only with o_meas_done
+a_abandon_refused             An epoch is abandoned exactly when one of its epoch pairs was
+                              refused
+a_done_complete               In a kept epoch, every channel enabled from its band's epoch
+                              landing up to and including the end cycle has written
+a_epoch_ends                  The end comes within 151 cycles of the later epoch pair's
+                              landing, accepted or refused
+c_done, c_second              Covers: an end after all three channels wrote, a second epoch
+                              armed
+c_abandon, c_after_abandon    Covers: an abandoned epoch with records written, and a kept epoch
+                              with records after an abandoned one
 ============================  =================================================================
 
-Together, the buffer becomes visible only when every channel enabled at the
-epoch has written, and a record never mixes two epochs.
+The 151 cycles are the specification's bound (2 x RING_DEPTH + 1) x
+(NUM_CH + 12) + 16 at RING_DEPTH = 4 and NUM_CH = 3.
+
+Together, the buffer becomes visible only for an epoch that ended without
+abandon, once every channel enabled at it has written, and a record never
+mixes two epochs. An epoch whose pair was refused still ends, so the next one
+is armed as usual.
 
 Both halves are proved unbounded. The latch half closes with abc pdr. For
-the trk half abc pdr ran 25 minutes without finishing, so it runs as
-k-induction at depth 4 with helper invariants h_*. They state that the
-scheduler's band counts and in-flight set match its queue and the datapath
-pipeline (each channel at most once between issue and write-back), that the
-epoch pass of each band sits in exactly one place from its landing to
-completion (queued, active, its last service in the pipeline, or the band's
-completion flag), that an epoch service comes before the last one of its
+the trk half abc pdr ran 25 minutes without finishing before the helper
+invariants h_* were written, so it runs as k-induction at depth 4. The
+helpers state that the scheduler's band counts and in-flight set match its
+queue and the datapath pipeline (each channel at most once between issue and
+write-back), that the epoch of each band sits in exactly one place from its
+landing to the end (pass queued, pass active, last service in the pipeline,
+refusal pulse, or the band's completion flag), that a refused band has
+nothing in flight, that an epoch service comes before the last one of its
 pass, and that a channel still owed a record has exactly one place ahead of
-it (queued pass, mask of the active pass, or a service in the pipeline) and a
-channel that has written has none.
+it (queued pass, mask of the active pass, or a service in the pipeline)
+while a channel that has written has none.
+
+The time bound is closed the way the scheduler proof closes a_pass_stay. The
+active pass ends within 13 cycles of its load (h_stay_left, h_stay_wait), and
+one load cycle comes between passes. From where each band's epoch sits we
+then bound the cycles left before its completion flag is set: 0 once set, 1
+for a refusal pulse or a last record being written, 2 and 3 for a last
+service in the pipeline, 16 minus the stay for the active epoch pass, and
+17 + 14 p plus what is left of the active pass for an epoch pass with p
+passes queued ahead of it. h_wait says that the cycles waited so far plus
+one more than the larger of the two bands' figures stay below 151. The
+figure falls by at least one every cycle, so the invariant is inductive. A
+full queue gives at most 17 + 14 x 7 + 13 + 1 = 129 cycles, well inside the
+bound.
 
 An earlier version of the trk harness allowed only one epoch after reset,
 because it kept the request low for good after a completion. The request now
-drops only in the cycle after completion, and the cover c_second shows a
-second epoch being armed.
+drops only in the cycle after the end, and the cover c_second shows a second
+epoch being armed.
 
 NCO step at an epoch (nco_epoch)
 --------------------------------
@@ -309,6 +354,10 @@ yosys 0.69 and SBY 0.68 on a shared 8-core machine with a load of 20 to 25.
 The whole run took 6 minutes 36 seconds of wall-clock time and 6 minutes of
 processor time. It has not been timed on an idle 4-core machine. The time
 column is wall-clock time, the processor time of the engines in brackets.
+The meas_epoch rows come from a later run of ``formal/run.sh meas_epoch``
+alone, at a load of 11 to 16, after the proof gained abandoned epochs. It
+took 3 minutes 4 seconds, and the trk cover task is the longest part, since
+two of its covers need 20 steps.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
@@ -323,10 +372,10 @@ jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   
 jobq_end     core_bound    JOB_DEPTH 2             abc pdr          unbounded   error, no parameter
 jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 9 s (3 s)
 jobq_end     core_cover    JOB_DEPTH 2             smtbmc yices     60 cycles   error, no parameter
-meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 19 s (6 s)
-meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 3 s (1 s)
-meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 69 s (24 s)
-meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 52 s (24 s)
+meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 10 s (6 s)
+meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 2 s (1 s)
+meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 49 s (35 s)
+meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 182 s (168 s)
 nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 96 s (76 s)
 ===========  ============  ======================  ===============  ==========  ==================
 
@@ -351,6 +400,9 @@ trk_sched      The scheduler picks a channel whose service is in flight     indu
 jobq_end       A directly written record of entry 0 leaves it held          a_stay fails at step 18 (bound task)
 meas_epoch     gnl_trk completes an epoch on the L1 band alone              induction fails on a_done_landed
 meas_epoch     The latch buffer drains while its epoch is still armed       a_shown_after_done fails at step 7
+meas_epoch     A refused epoch pair does not count its band as finished     induction fails on h_band_stage
+meas_epoch     gnl_trk never raises o_meas_abandon                          induction fails on a_abandon_refused
+meas_epoch     The time base drains an abandoned epoch                      a_shown_kept fails at step 8
 nco_epoch      The wrap count is added to carr_cycles as unsigned           a_cycles fails at step 12
 =============  ===========================================================  ===========================================
 
@@ -384,10 +436,11 @@ fsva_jobq_core_ms        gnl_time_jobq             The same with samples stoppin
                                                    bound and at least 10 timeout records
 fsva_meas_epoch          gnl_trk, gnl_time_base    Both halves of the latch rule over 429 epochs,
                                                    with starts and disables at random and the
-                                                   record port stalling
+                                                   record port stalling, and no epoch abandoned
 fsva_meas_refused_epoch  gnl_trk, gnl_time_base    The same with one epoch pair refused by a full
-                                                   L5 ring, after which later epochs must still
-                                                   complete
+                                                   L5 ring. Its epoch is abandoned with the L1
+                                                   record dropped, and 321 later epochs end with
+                                                   419 records presented
 fsva_nco_epoch           gnl_trk                   Every measurement record and dump chained from
                                                    the one before across NCO commits at random
                                                    epochs, with a falling carrier from the first
@@ -395,20 +448,10 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
 =======================  ========================  ================================================
 
 fsva_jobq_core_ms does not build until gnl_time_jobq has CORE_MS_CYCLES and
-acq_status_e has ACQ_ABORT_TIMEOUT. fsva_meas_refused_epoch fails (see
-Weaknesses). Every other test passes.
+acq_status_e has ACQ_ABORT_TIMEOUT. Every other test passes.
 
 Weaknesses
 ----------
-
-Refused epoch pair
-  If the epoch pair of a band is refused with o_overrun, that band's pass
-  never runs, so o_meas_done never comes. gnl_time_base holds the epoch
-  armed until completion, so every later epoch is skipped until a core
-  reset. This was found by reasoning while writing the trk half, which
-  assumes it away, and fsva_meas_refused_epoch shows it: 107 epochs complete
-  before the refused pair and none after it. The specification does not say
-  what a refused epoch pair does to its epoch.
 
 Time bound of the job queue
   A job that waits for a confirmation or serves a penalty ends only through
