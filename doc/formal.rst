@@ -450,6 +450,11 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
 fsva_jobq_core_ms does not build until gnl_time_jobq has CORE_MS_CYCLES and
 acq_status_e has ACQ_ABORT_TIMEOUT. Every other test passes.
 
+fsva_meas_refused_epoch was also run once by hand against two of the planted
+faults of the epoch latch. It fails on a_epoch_ends when a refused band is
+not counted as finished, and on a_shown_record when the time base drains an
+abandoned epoch (with the time base's own assertion on this taken out).
+
 Weaknesses
 ----------
 
