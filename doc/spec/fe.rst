@@ -81,17 +81,24 @@ minus infinity), each sample does
 
 .. code-block:: text
 
-   dc    = A >> 15
+   dc    = (A + 2^14) >> 15
    y     = x - dc                  (output, never saturates)
    A_new = A + ((x * 2^15 - A) >> k)
 
 The output uses the estimate from before the sample. For k = 0 the loop is off
 and A is held at 0, so y = x. For example, with k = 6, A = 0 and a steady code
-of 3, the first outputs are 48, 48, then 47 once A has passed 2^15.
+of 3, the first outputs are 48, then 47 once A has reached 2^14.
+
+The estimate is rounded to the nearest LSB. Truncating it would leave every
+output half an LSB (1/32 of an ADC step) high on average. With a strong tone
+the AGC brings the noise down to about 0.4 of a step, and that offset then
+survives the notch and decimation as a DC line about 10 dB below the noise,
+which correlates with the code into the same cells every millisecond and can
+pass verification as a weak signal.
 
 Both x and dc lie between -128 and 112, so y fits in 10 bits without
-saturation. ``o_status[b].dc_i`` and ``dc_q`` show A >> 15 after the latest
-sample.
+saturation. ``o_status[b].dc_i`` and ``dc_q`` show the rounded estimate after the
+latest sample.
 
 Stuck and saturated bits
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,7 +29,7 @@ def dc_removal(codes, shift):
     out = np.empty(len(codes), dtype=np.int64)
     for n, code in enumerate(codes):
         x = 16 * int(code)
-        out[n] = x - (acc >> 15)
+        out[n] = x - ((acc + 2 ** 14) >> 15)
         if shift:
             acc += (x * 2 ** 15 - acc) >> shift
     return out

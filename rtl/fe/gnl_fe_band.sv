@@ -45,14 +45,33 @@ module gnl_fe_band
   logic signed [  ACC_W-1:0] acc_q_r;
   logic signed [  SMP_W-1:0] dc_i;
   logic signed [  SMP_W-1:0] dc_q;
+  logic signed [  ACC_W-1:0] round_i;
+  logic signed [  ACC_W-1:0] round_q;
   logic signed [ACC_W+1-1:0] diff_i_r;
   logic signed [ACC_W+1-1:0] diff_q_r;
   logic                      update_r;
 
   assign x_i  = SMP_W'(signed'(i_raw.i)) <<< SMP_FRAC;
   assign x_q  = SMP_W'(signed'(i_raw.q)) <<< SMP_FRAC;
-  assign dc_i = SMP_W'(acc_i_r >>> DC_FRAC);
-  assign dc_q = SMP_W'(acc_q_r >>> DC_FRAC);
+
+  // The estimate is rounded, not truncated: a truncated one leaves every
+  // sample half an LSB high, which a strong tone turns into a DC line about
+  // 10 dB below the noise that correlates like a weak signal. It is registered
+  // a cycle after the accumulator, which the three-cycle sample gap allows.
+  localparam logic signed [ACC_W-1:0] DC_HALF = ACC_W'(1) <<< (DC_FRAC - 1);
+
+  assign round_i = acc_i_r + DC_HALF;
+  assign round_q = acc_q_r + DC_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg.dc_shift == '0) begin
+      dc_i <= '0;
+      dc_q <= '0;
+    end else begin
+      dc_i <= SMP_W'(round_i >>> DC_FRAC);
+      dc_q <= SMP_W'(round_q >>> DC_FRAC);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -97,13 +97,14 @@ class Band:
         out = []
         for comp, code in enumerate((code_i, code_q)):
             x = code * 16
-            dc = self.acc[comp] >> DC_FRAC
+            dc = (self.acc[comp] + (1 << (DC_FRAC - 1))) >> DC_FRAC
             out.append(x - dc)
             if cfg["dc_shift"] == 0:
                 self.acc[comp] = 0
             else:
                 self.acc[comp] += ((x << DC_FRAC) - self.acc[comp]) >> cfg["dc_shift"]
-        self.seq["dc"].append((self.acc[0] >> DC_FRAC, self.acc[1] >> DC_FRAC))
+        half = 1 << (DC_FRAC - 1)
+        self.seq["dc"].append(((self.acc[0] + half) >> DC_FRAC, (self.acc[1] + half) >> DC_FRAC))
 
         bits = ((code_i & 0xF) << 4) | (code_q & 0xF)
         self.seen_one |= bits
