@@ -13,8 +13,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros that the wrappers pick
-RAM_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64
+# Every RAM macro that the wrappers may pick
+RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
@@ -23,10 +25,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export PLACE_DENSITY = 0.60
 
-# gnl_trk spreads eleven register files through its core. With a 2 um halo
-# the router left spacing faults along their M4 pins, so they keep 10 um.
-MACRO_PLACE_HALO_gnl_trk = 10 10
-export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
+export MACRO_PLACE_HALO = 2 2
 
 # gnl_code holds two 2048x39 macros of 167 um, which a square core at 40% is too small for
 CORE_UTILIZATION_gnl_code = 20
