@@ -1,12 +1,15 @@
 // One-port RAM. Read data appears the cycle after a read and is held until
-// the next read. Arrays above 4,096 bits are tiled from ASAP7 macros when
-// GNL_ASAP7_MACROS is defined, and use the behavioural model otherwise.
+// the next read. With GNL_ASAP7_MACROS defined, arrays above 4,096 bits are
+// tiled from the ASAP7 fakeram macro that takes the least floorplan area, and
+// smaller arrays stay in flops.
 module gnl_ram_1p #(
     parameter  int unsigned WIDTH = 32,
     parameter  int unsigned DEPTH = 256,
     localparam int unsigned AW    = $clog2(DEPTH)
 ) (
     input  logic             i_clk,
+    // Units that predate the reset port leave it open, so it defaults to idle
+    input  logic             i_rst_n = 1'b1,
     input  logic             i_en,
     input  logic             i_we,
     input  logic [   AW-1:0] i_addr,
@@ -20,8 +23,62 @@ module gnl_ram_1p #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Macro table: words, bits, and the LEF footprint in nm
+  localparam int unsigned KINDS = 9;
+  localparam int unsigned KIND_DEPTH[KINDS] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int unsigned KIND_WIDTH[KINDS] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam int unsigned KIND_X_NM[KINDS] = '{
+      5510,
+      13110,
+      14630,
+      33250,
+      16720,
+      8360,
+      8930,
+      33250,
+      20330
+  };
+  localparam int unsigned KIND_Y_NM[KINDS] = '{
+      11200,
+      6000,
+      6000,
+      46800,
+      21600,
+      42000,
+      42000,
+      84000,
+      166600
+  };
+
+  // Placement keeps a 2 um halo round every macro, so the halo counts as area
+  localparam int unsigned HALO_NM = 2000;
+
+  function automatic int unsigned best_kind();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      longint unsigned tiles;
+      longint unsigned area;
+      int unsigned cols;
+      int unsigned rows;
+      cols  = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+      rows  = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+      tiles = 64'(cols) * 64'(rows);
+      area  = tiles * 64'(KIND_X_NM[kind] + 2 * HALO_NM) * 64'(KIND_Y_NM[kind] + 2 * HALO_NM);
+      if (area < best_area) begin
+        best_area = area;
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
   if (!USE_MACRO) begin : g_model
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem          [DEPTH];
+    logic             unused_rst_n;
+
+    // Nothing in the model needs a reset
+    assign unused_rst_n = i_rst_n;
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
@@ -33,12 +90,9 @@ module gnl_ram_1p #(
       end
     end
   end else begin : g_macro
-    // Macro choice: wide words go to the 256-bit macros, deep narrow arrays to
-    // the 2048x39 macro, and the rest to 256x32.
-    localparam int unsigned MACRO_KIND = (WIDTH > 64) ? ((DEPTH <= 64) ? 0 : 1) :
-                                         (DEPTH > 256) ? 2 : 3;
-    localparam int unsigned MW = (MACRO_KIND <= 1) ? 256 : (MACRO_KIND == 2) ? 39 : 32;
-    localparam int unsigned MD = (MACRO_KIND == 0) ? 64 : (MACRO_KIND == 2) ? 2048 : 256;
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned MW = KIND_WIDTH[KIND];
+    localparam int unsigned MD = KIND_DEPTH[KIND];
     localparam int unsigned MAW = $clog2(MD);
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
@@ -68,53 +122,122 @@ module gnl_ram_1p #(
       logic ce;
       assign ce = i_en && (bank == BW'(row));
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (MACRO_KIND == 0) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[col*MW+:MW]),
-              .rd_out (rdata_bank[row][col*MW+:MW])
-          );
-        end else if (MACRO_KIND == 1) begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[col*MW+:MW]),
-              .rd_out (rdata_bank[row][col*MW+:MW])
-          );
-        end else if (MACRO_KIND == 2) begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[col*MW+:MW]),
-              .rd_out (rdata_bank[row][col*MW+:MW])
-          );
-        end else begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(macro_addr),
-              .wd_in  (wdata_pad[col*MW+:MW]),
-              .rd_out (rdata_bank[row][col*MW+:MW])
-          );
+        logic [MW-1:0] wd;
+        logic [MW-1:0] rd;
+        assign wd = wdata_pad[col*MW+:MW];
+        assign rdata_bank[row][col*MW+:MW] = rd;
+
+        case (KIND)
+          0: begin : g_kind
+            fakeram7_64x21 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          1: begin : g_kind
+            fakeram7_64x25 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          2: begin : g_kind
+            fakeram7_64x28 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          3: begin : g_kind
+            fakeram7_64x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          4: begin : g_kind
+            fakeram7_128x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          5: begin : g_kind
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          6: begin : g_kind
+            fakeram7_256x34 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          7: begin : g_kind
+            fakeram7_256x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          default:
+          begin : g_kind
+            fakeram7_2048x39 u_macro (
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Bank select and read hold. A macro's output is only good the cycle
+    // after a read, so the wrapper keeps the last read word itself.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_r <= 1'b0;
+        bank_r <= '0;
+      end else begin
+        read_r <= i_en && !i_we;
+        if (i_en && !i_we) begin
+          bank_r <= bank;
         end
       end
     end
 
-    // Bank select and read hold. The macros also drive their output after a
-    // write, so the wrapper keeps the last read word itself.
     always_ff @(posedge i_clk) begin
-      read_r <= i_en && !i_we;
-      if (i_en && !i_we) begin
-        bank_r <= bank;
-      end
       hold_r <= o_rdata;
     end
 

@@ -1,13 +1,16 @@
 // Two-port RAM with one write and one read port on one clock. Read data
-// appears the cycle after a read and is held until the next read. Arrays
-// above 4,096 bits are tiled from fakeregfile_128x64 when GNL_ASAP7_MACROS is
-// defined, and use the behavioural model otherwise.
+// appears the cycle after a read and is held until the next read. With
+// GNL_ASAP7_MACROS defined, arrays above 4,096 bits are tiled from the ASAP7
+// register file that takes the least floorplan area, and smaller arrays stay
+// in flops.
 module gnl_ram_1r1w #(
     parameter  int unsigned WIDTH = 64,
     parameter  int unsigned DEPTH = 128,
     localparam int unsigned AW    = $clog2(DEPTH)
 ) (
     input  logic             i_clk,
+    // Units that predate the reset port leave it open, so it defaults to idle
+    input  logic             i_rst_n = 1'b1,
     input  logic             i_we,
     input  logic [   AW-1:0] i_waddr,
     input  logic [WIDTH-1:0] i_wdata,
@@ -22,8 +25,42 @@ module gnl_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Register-file table: words, bits, and the LEF footprint in nm
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned KIND_DEPTH[KINDS] = '{32, 64, 128};
+  localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
+  localparam int unsigned KIND_X_NM[KINDS] = '{6080, 8360, 8360};
+  localparam int unsigned KIND_Y_NM[KINDS] = '{16800, 28000, 33600};
+
+  // Placement keeps a 2 um halo round every macro, so the halo counts as area
+  localparam int unsigned HALO_NM = 2000;
+
+  function automatic int unsigned best_kind();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      longint unsigned tiles;
+      longint unsigned area;
+      int unsigned cols;
+      int unsigned rows;
+      cols  = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+      rows  = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+      tiles = 64'(cols) * 64'(rows);
+      area  = tiles * 64'(KIND_X_NM[kind] + 2 * HALO_NM) * 64'(KIND_Y_NM[kind] + 2 * HALO_NM);
+      if (area < best_area) begin
+        best_area = area;
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
   if (!USE_MACRO) begin : g_model
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem          [DEPTH];
+    logic             unused_rst_n;
+
+    // Nothing in the model needs a reset
+    assign unused_rst_n = i_rst_n;
 
     always_ff @(posedge i_clk) begin
       if (i_we) begin
@@ -34,9 +71,10 @@ module gnl_ram_1r1w #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned MW = 64;
-    localparam int unsigned MD = 128;
-    localparam int unsigned MAW = 7;
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned MW = KIND_WIDTH[KIND];
+    localparam int unsigned MD = KIND_DEPTH[KIND];
+    localparam int unsigned MAW = $clog2(MD);
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
     localparam int unsigned BW = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -73,26 +111,71 @@ module gnl_ram_1r1w #(
       assign wen = i_we && (wbank == BW'(row));
       assign ren = i_re && (rbank == BW'(row));
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_128x64 u_macro (
-            .wclk     (i_clk),
-            .rclk     (i_clk),
-            .wen_in   (wen),
-            .ren_in   (ren),
-            .waddr_in (macro_waddr),
-            .raddr_in (macro_raddr),
-            .wdata_in (wdata_pad[col*MW+:MW]),
-            .wmask_in ({MW{1'b1}}),
-            .rdata_out(rdata_bank[row][col*MW+:MW])
-        );
+        logic [MW-1:0] wd;
+        logic [MW-1:0] rd;
+        assign wd = wdata_pad[col*MW+:MW];
+        assign rdata_bank[row][col*MW+:MW] = rd;
+
+        case (KIND)
+          0: begin : g_kind
+            fakeregfile_32x46 u_macro (
+                .wclk     (i_clk),
+                .rclk     (i_clk),
+                .wen_in   (wen),
+                .ren_in   (ren),
+                .waddr_in (macro_waddr),
+                .raddr_in (macro_raddr),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end
+          1: begin : g_kind
+            fakeregfile_64x64 u_macro (
+                .wclk     (i_clk),
+                .rclk     (i_clk),
+                .wen_in   (wen),
+                .ren_in   (ren),
+                .waddr_in (macro_waddr),
+                .raddr_in (macro_raddr),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end
+          default:
+          begin : g_kind
+            fakeregfile_128x64 u_macro (
+                .wclk     (i_clk),
+                .rclk     (i_clk),
+                .wen_in   (wen),
+                .ren_in   (ren),
+                .waddr_in (macro_waddr),
+                .raddr_in (macro_raddr),
+                .wdata_in (wd),
+                .wmask_in ({MW{1'b1}}),
+                .rdata_out(rd)
+            );
+          end
+        endcase
       end
     end
 
-    // Bank select and read hold
+    // Bank select and read hold. A macro's output is only good the cycle
+    // after a read, so the wrapper keeps the last read word itself.
     always_ff @(posedge i_clk) begin
-      read_r <= i_re;
-      if (i_re) begin
-        rbank_r <= rbank;
+      if (!i_rst_n) begin
+        read_r  <= 1'b0;
+        rbank_r <= '0;
+      end else begin
+        read_r <= i_re;
+        if (i_re) begin
+          rbank_r <= rbank;
+        end
       end
+    end
+
+    always_ff @(posedge i_clk) begin
       hold_r <= o_rdata;
     end
 
@@ -110,7 +193,9 @@ module gnl_ram_1r1w #(
   else $error("gnl_ram_1r1w: write address %0d beyond depth %0d", i_waddr, DEPTH);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) (i_re === 1'b1) && !$isunknown(i_raddr) |-> (32'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) (i_re === 1'b1) && !$isunknown(
+      i_raddr
+  ) |-> (32'(i_raddr) < DEPTH))
   else $error("gnl_ram_1r1w: read address %0d beyond depth %0d", i_raddr, DEPTH);
 `endif
 

@@ -203,6 +203,7 @@ module gnl_trk
       .DEPTH(NUM_CH)
   ) u_cmt_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (cmt_store),
       .i_waddr(cmt_ch),
       .i_wdata(CMT_W'(cmt_wdata)),
@@ -273,6 +274,7 @@ module gnl_trk
       .DEPTH(NUM_CH)
   ) u_upd_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (upd_store),
       .i_waddr(upd_ch),
       .i_wdata(UPD_W'(upd_wdata)),
