@@ -23,42 +23,99 @@ disturb ``o_rdata``.
      - Ports
    * - gnl_ram_1p
      - WIDTH, DEPTH
-     - i_clk, i_en, i_we, i_addr, i_wdata, o_rdata
+     - i_clk, i_rst_n, i_en, i_we, i_addr, i_wdata, o_rdata
    * - gnl_ram_1r1w
      - WIDTH, DEPTH
-     - i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr, o_rdata
+     - i_clk, i_rst_n, i_we, i_waddr, i_wdata, i_re, i_raddr, o_rdata
+
+``i_rst_n`` resets the wrapper's own control state in the macro path (the
+registered read strobe and bank). It defaults to 1 when left open, so a unit
+that does not connect it still builds, but its RAM control state then has no
+reset. Units should connect it. The stored words are never reset, and
+``o_rdata`` is unknown until the first read.
 
 Reading the address that ``gnl_ram_1r1w`` writes in the same cycle is illegal
 and an assertion fires, because the register-file macro does not define the
 result. Designs must keep the two apart, for example by forwarding the written
 word. An address at or above DEPTH also fires an assertion.
 
+Macro mapping
+~~~~~~~~~~~~~
+
 Simulation and lint use the behavioural model inside each wrapper. When the
 macro ``GNL_ASAP7_MACROS`` is defined and WIDTH x DEPTH exceeds 4,096 bits, the
 wrapper tiles ASAP7 macros instead. Smaller arrays stay as flops.
 
+A constant function in each wrapper picks the macro. For every macro in its
+table it counts the tiles (word columns times depth banks) and multiplies them
+by the macro's LEF footprint grown by the 2 um placement halo on each side.
+The macro with the least total wins, and the first one listed wins a tie. The
+halo counts because nothing else can be placed in it, and it keeps the wrapper
+from choosing dozens of tiny macros where one larger macro fits.
+
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Macro
-   * - one port, WIDTH above 64, DEPTH up to 64
-     - fakeram7_64x256
-   * - one port, WIDTH above 64, DEPTH above 64
-     - fakeram7_256x256
-   * - one port, WIDTH up to 64, DEPTH above 256
-     - fakeram7_2048x39
-   * - one port, WIDTH up to 64, DEPTH up to 256
-     - fakeram7_256x32
-   * - 1R1W
-     - fakeregfile_128x64
+   * - Wrapper
+     - Macros in the table (words x bits)
+   * - gnl_ram_1p
+     - fakeram7 64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256, 2048x39
+   * - gnl_ram_1r1w
+     - fakeregfile 32x46, 64x64, 128x64
 
 The word is padded up to a whole number of macro columns, and the depth is split
 into banks selected by the upper address bits. The bank of a read is registered
-so the right bank drives ``o_rdata`` in the next cycle, and the wrapper keeps a
-copy of the last read word because the macros drive their outputs after a write
-too. For example the 1,280 x 256 snapshot becomes five banks of one
-fakeram7_256x256 each.
+so the right bank drives ``o_rdata`` in the next cycle. A macro's output is only
+defined in the cycle after a read, so the wrapper keeps a copy of the last read
+word and drives it in every other cycle. The fakeram macros have no write mask
+and the register-file mask is tied high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array (words x bits)
+     - Build
+     - Macros
+   * - Snapshot (1,280 x 256)
+     - full and layout
+     - 5 fakeram7_256x256
+   * - NC accumulator (1,024 x 256)
+     - full
+     - 4 fakeram7_256x256
+   * - Corner-turn bank (512 x 40, eight banks)
+     - full
+     - 4 fakeram7_128x64 each
+   * - Corner-turn bank (128 x 40, eight banks)
+     - layout
+     - 1 fakeram7_128x64 each
+   * - Code memory bank (2,048 x 32, two banks)
+     - full and layout
+     - 1 fakeram7_2048x39 each
+   * - Loop state (2,304 x 48)
+     - full
+     - 18 fakeram7_128x64
+   * - Tracking channel state (72 x 660)
+     - full
+     - 11 fakeregfile_128x64
+   * - Tracking channel state (8 x 660)
+     - layout
+     - 15 fakeregfile_32x46
+
+The layout build has 32 lanes and 6 L1 plus 2 L5 channels. The table lists the
+larger arrays. The full list follows from the rule above.
+
+Simulation models
+~~~~~~~~~~~~~~~~~
+
+The testbench has its own behavioural model of every macro in the tables, in
+``dv/macros``, with the macros' own module and port names. A fakeram model
+writes when ``ce_in`` and ``we_in`` are high and reads when ``ce_in`` is high
+and ``we_in`` low. Its ``rd_out`` is unknown in every cycle that does not
+follow a read. A fakeregfile model writes ``wdata_in`` under ``wmask_in`` on
+``wclk`` and reads on ``rclk`` when ``ren_in`` is high. Its ``rdata_out`` is
+unknown after a cycle without a read and after a read of the word being
+written. Both models assert that their enables are known and that no access
+has an unknown address.
 
 Synchronizers and delay
 -----------------------
@@ -261,5 +318,19 @@ synchronizer scoreboard requires every received word to equal a sent one, in
 order, with gaps only after a source reset and repeats only after a
 destination reset.
 
-The macro tiling under ``GNL_ASAP7_MACROS`` is linted with stand-in macro
-models but is not simulated by these tests.
+Two tests in ``dv/macros/tests.txt`` build with ``GNL_ASAP7_MACROS`` and the
+macro models, so every RAM of the design runs on the macro path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - top_acq_search_macros
+     - The top-level acquisition search (capture, search, verification and
+       record) at 8 lanes, checked against the transaction model like
+       ``top_acq_search``.
+   * - trk_full_load_macros
+     - The tracking unit at its full 48 L1 and 24 L5 channels, where the
+       channel state takes eleven fakeregfile_128x64 tiles, checked like
+       ``trk_full_load``.

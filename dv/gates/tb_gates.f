@@ -1,0 +1,11 @@
+--timescale 1ps/1ps
+-F ../../rtl/pkg/pkg.f
++incdir+../tb
+../tb/gnl_tb_axil_if.sv
+../tb/gnl_tb_axi_if.sv
+../tb/gnl_tb_pkg.sv
+../tb/gnl_tb_axi_mem.sv
+../tb/gnl_tb_adc.sv
+../tb/gnl_tb_top.sv
+gnl_top_gates.sv
+-F ../macros/macros.f

@@ -1,0 +1,2 @@
+-F ../unit/acq/tb_acq.f
+-F macros.f

@@ -1,0 +1,2 @@
+-F ../unit/loop/loop_tb.f
+-F macros.f

@@ -1,0 +1,2 @@
+-F ../unit/time/tb_time.f
+-F macros.f

@@ -1,0 +1,2 @@
+-F ../tb/tb.f
+-F macros.f

@@ -1,0 +1,2 @@
+-F ../unit/trk/tb.f
+-F macros.f
