@@ -22,7 +22,9 @@ ASAP7_SS_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-ASAP7_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64
+ASAP7_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 ASAP7_MACRO_LIBS := $(patsubst %,$(ASAP7)/lib/NLDM/%.lib,$(ASAP7_MACROS))
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_WORDS = filelist=$(FILELIST) 'libs=$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' \
@@ -122,3 +124,81 @@ pnr-summary-%:
 	@awk '/^corner/ { seen++; if ($$4 < 0 || $$6 < 0) bad = 1 } \
 	  /^(unrouted nets|router violations|eqcheck exit)/ { seen++; if ($$3 != "0") bad = 1 } \
 	  END { exit bad || seen != 5 }' $(PNR_DIR)/$*/summary.txt || { echo "pnr: $* misses a sign-off target"; exit 1; }
+
+# Full-size units, each synthesized and proved equal to its RTL by eqcheck on
+# its own, because the whole design is too large for one proof
+EQ_UNITS := $(PNR_UNITS)
+EQ_DIR = $(abspath $(BUILD_DIR))/synth-eq
+
+synth-eq: $(addprefix synth-eq-,$(EQ_UNITS))
+
+synth-eq-%:
+	@command -v $(EQCHECK) >/dev/null || { echo "synth-eq: $(EQCHECK) not found"; exit 1; }
+	@rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/synth $(EQ_DIR)/$*/eq/in
+	@echo "synthesis and equivalence: $* at full size"
+	@$(SYNTH_RUN) top=$* sdc=$(call unit_sdc,$*) out=$(EQ_DIR)/$*/synth stages=$(EQ_DIR)/$*/synth/stages \
+	  > $(EQ_DIR)/$*/synth.log 2>&1 < /dev/null || { tail -20 $(EQ_DIR)/$*/synth.log; exit 1; }
+	@$(GATESYN) ref --top $* $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) --blackbox gnl_clk_gate \
+	  -D GNL_ASAP7_MACROS -F $(FILELIST) -o $(EQ_DIR)/$*/synth/ref.v \
+	  --findings $(EQ_DIR)/$*/synth/ref.findings > $(EQ_DIR)/$*/ref.log 2>&1 || { tail -20 $(EQ_DIR)/$*/ref.log; exit 1; }
+	@cp $(EQ_DIR)/$*/synth/ref.v $(EQ_DIR)/$*/synth/ref.v.boxes $(EQ_DIR)/$*/synth/ref.findings $(EQ_DIR)/$*/eq/in/
+	@cp $(EQ_DIR)/$*/synth/$*.v $(EQ_DIR)/$*/eq/in/net.v
+	@cp -r $(EQ_DIR)/$*/synth/stages $(EQ_DIR)/$*/eq/in/st
+	@printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$*'" "verilog_design2_top: '$*'" \
+	  "liberty_files: [$(call quoted,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS))]" "mode: replace" "coarse_cells: true" \
+	  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/$*/eq/in/ref.findings && echo dont_care || echo free)" \
+	  "clock: [$(call quoted,$(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)))]" \
+	  $(if $(PNR_CLOCKS_$*),"control_rule: off") "hints: ['in/st']" "threads: $(JOBS)" "budget_wall_s: 3600" \
+	  > $(EQ_DIR)/$*/eq/job.yaml
+	@cd $(EQ_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo "eqcheck exit $$?" > $(EQ_DIR)/$*/eq/exit.txt
+	@{ grep -E 'FLOW-040' $(EQ_DIR)/$*/synth.log; cat $(EQ_DIR)/$*/eq/exit.txt; \
+	  grep -o 'Verdict: [A-Z-]*' $(EQ_DIR)/$*/eq/eq.log; } | tee $(EQ_DIR)/$*/summary.txt
+	@grep -qx 'eqcheck exit 0' $(EQ_DIR)/$*/summary.txt || { echo "synth-eq: $* not proved equal"; exit 1; }
+
+# Gate level: the default build at full size, synthesized whole, in Poppy with
+# the platform's cell models and the testbench's macro models. Its top module
+# is renamed so the testbench shell in dv/gates can take the RTL's name.
+GATES_DIR = $(abspath $(BUILD_DIR))/gates
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+  $(ASAP7)/verilog/stdcell/empty.v
+GATES_SIM = $(POPPY) sim -nospecify --seed 1 $(ASAP7_CELL_MODELS) $(GATES_DIR)/gnl_top_netlist.v
+
+gates-synth:
+	@command -v $(POPPY) >/dev/null || { echo "gates: $(POPPY) not found"; exit 1; }
+	@rm -rf $(GATES_DIR)/synth && mkdir -p $(GATES_DIR)/synth
+	@$(SYNTH_RUN) top=$(TOP) sdc=syn/gnl_top.sdc out=$(GATES_DIR)/synth > $(GATES_DIR)/synth.log 2>&1 < /dev/null \
+	  || { tail -20 $(GATES_DIR)/synth.log; exit 1; }
+	@$(call synth_summary,$(GATES_DIR))
+	@sed -E 's/^module $(TOP)\(/module $(TOP)_netlist(/' $(GATES_DIR)/synth/$(TOP).v > $(GATES_DIR)/gnl_top_netlist.v
+	@grep -q '^module $(TOP)_netlist(' $(GATES_DIR)/gnl_top_netlist.v || { echo "gates: netlist top not found"; exit 1; }
+
+# Every flop starts unknown; after both resets every control output must be known
+gates-reset:
+	@test -f $(GATES_DIR)/gnl_top_netlist.v || { echo "gates: run make gates-synth first"; exit 1; }
+	@rm -rf $(GATES_DIR)/reset && mkdir -p $(GATES_DIR)/reset
+	@cd $(GATES_DIR)/reset && $(GATES_SIM) -F $(abspath dv/macros/macros.f) $(abspath dv/gates/tb_gates_reset.sv) \
+	  --top tb_gates_reset > sim.log 2>&1; echo "exit $$?" >> sim.log
+	@tail -4 $(GATES_DIR)/reset/sim.log
+	@grep -q '^TEST PASSED' $(GATES_DIR)/reset/sim.log && grep -qx 'exit 0' $(GATES_DIR)/reset/sim.log \
+	  || { echo "gates-reset: failed"; exit 1; }
+
+# The acquisition search on the netlist. The netlist keeps none of the
+# internal nets that the checker traces, so the RTL runs the same stimulus
+# first and its trace stands in; the checker then holds the netlist's ring
+# records to the transaction model.
+GATES_ACQ_TEST := top_acq_search_full_macros
+GATES_ACQ_PARAMS := -GNUM_LANES=128 -GNUM_L1_CH=48 -GNUM_L5_CH=24
+
+gates-acq:
+	@test -f $(GATES_DIR)/gnl_top_netlist.v || { echo "gates: run make gates-synth first"; exit 1; }
+	@rm -rf $(GATES_DIR)/acq && mkdir -p $(GATES_DIR)/acq
+	$(PYTHON) dv/bin/run_tests.py --jobs 2 --build $(BUILD_DIR)/tests $(GATES_ACQ_TEST)
+	@cd $(BUILD_DIR)/tests/$(GATES_ACQ_TEST) && cp acq_config.json host.txt samples.txt $(GATES_DIR)/acq/
+	@cd $(GATES_DIR)/acq && $(GATES_SIM) -F $(abspath dv/gates/tb_gates.f) --top gnl_tb_top $(GATES_ACQ_PARAMS) \
+	  +TEST=script +SAMPLE_DIV=3 +MAX_CYCLES=6000000 > sim.log 2>&1; echo "exit $$?" >> sim.log
+	@tail -4 $(GATES_DIR)/acq/sim.log
+	@grep -q 'TEST PASSED' $(GATES_DIR)/acq/sim.log && ! grep -q 'TEST FAILED' $(GATES_DIR)/acq/sim.log \
+	  && grep -qx 'exit 0' $(GATES_DIR)/acq/sim.log || { echo "gates-acq: simulation failed"; exit 1; }
+	@cp $(BUILD_DIR)/tests/$(GATES_ACQ_TEST)/trace_acq.txt $(GATES_DIR)/acq/trace_acq.txt
+	@cd $(GATES_DIR)/acq && $(PYTHON) $(abspath dv/top/check_acq.py)
