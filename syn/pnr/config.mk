@@ -27,6 +27,11 @@ export PLACE_DENSITY = 0.60
 
 export MACRO_PLACE_HALO = 2 2
 
+# The register files of gnl_trk go in two columns with their pin edge facing
+# the core, because the macro placer can turn that edge to the core boundary
+POST_MACRO_PLACE_TCL_gnl_trk = $(SYN_DIR)/pnr/macro_columns.tcl
+export POST_MACRO_PLACE_TCL = $(POST_MACRO_PLACE_TCL_$(DESIGN_NAME))
+
 # gnl_code holds two 2048x39 macros of 167 um, which a square core at 40% is too small for
 CORE_UTILIZATION_gnl_code = 20
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
