@@ -100,6 +100,9 @@ and the register-file mask is tied high.
    * - Tracking channel state (8 x 660)
      - layout
      - 15 fakeregfile_32x46
+   * - Tracking channel state (48 x 660)
+     - L1-only
+     - 11 fakeregfile_64x64
 
 The layout build has 32 lanes and 6 L1 plus 2 L5 channels. The table lists the
 larger arrays. The full list follows from the rule above.
@@ -318,19 +321,36 @@ synchronizer scoreboard requires every received word to equal a sent one, in
 order, with gaps only after a source reset and repeats only after a
 destination reset.
 
-Two tests in ``dv/macros/tests.txt`` build with ``GNL_ASAP7_MACROS`` and the
-macro models, so every RAM of the design runs on the macro path:
+The tests in ``dv/macros/tests.txt`` build with ``GNL_ASAP7_MACROS`` and the
+macro models, so the RAMs above 4,096 bits run on the macro path. Each one
+repeats a test of another manifest, with the same stimulus and checker.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - What it shows
+     - Macros it runs
    * - top_acq_search_macros
-     - The top-level acquisition search (capture, search, verification and
-       record) at 8 lanes, checked against the transaction model like
-       ``top_acq_search``.
+     - The top-level search at 8 lanes and 2 L1 plus 1 L5 channels:
+       snapshot (fakeram7_256x256), NC accumulator (fakeram7_64x256), code
+       memory (fakeram7_2048x39) and loop state (fakeram7_128x64). The
+       corner-turn and channel RAMs are flops at this size.
+   * - top_acq_search_full_macros
+     - The same search at full size (128 lanes, 48 L1 and 24 L5 channels),
+       so every RAM of the default build is on the macro path.
    * - trk_full_load_macros
-     - The tracking unit at its full 48 L1 and 24 L5 channels, where the
-       channel state takes eleven fakeregfile_128x64 tiles, checked like
-       ``trk_full_load``.
+     - gnl_trk at 72 channels (fakeregfile_128x64 for the channel state,
+       the pending configuration and the updates).
+   * - trk_sched8_macros
+     - gnl_trk at 4 L1 and 4 L5 channels (fakeregfile_32x46 for the
+       channel state, as in the layout build).
+   * - acq_l128_passes_macros
+     - gnl_acq at 128 lanes (fakeram7_256x256 snapshot, fakeram7_128x64
+       corner-turn banks).
+   * - loop_track_bp_macros
+     - gnl_loop at 4 L1 and 2 L5 channels (two fakeram7_128x64 banks of loop
+       state).
+
+No array of either shipped build picks fakeram7_64x21, 64x25, 64x28 or
+256x34. The L1-only build puts its channel state in fakeregfile_64x64, and no
+test runs that model yet.

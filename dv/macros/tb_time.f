@@ -1,2 +1,0 @@
--F ../unit/time/tb_time.f
--F macros.f
