@@ -132,29 +132,45 @@ EQ_DIR = $(abspath $(BUILD_DIR))/synth-eq
 
 synth-eq: $(addprefix synth-eq-,$(EQ_UNITS))
 
-synth-eq-%:
+# One eqcheck job in folder $(1) for top $(2) with parameters $(3): synthesis
+# with its stages kept, the reference, the proof and a summary. Any verdict
+# other than exit 0 fails.
+define synth_eq_recipe
 	@command -v $(EQCHECK) >/dev/null || { echo "synth-eq: $(EQCHECK) not found"; exit 1; }
-	@rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/synth $(EQ_DIR)/$*/eq/in
-	@echo "synthesis and equivalence: $* at full size"
-	@$(SYNTH_RUN) top=$* sdc=$(call unit_sdc,$*) out=$(EQ_DIR)/$*/synth stages=$(EQ_DIR)/$*/synth/stages \
-	  > $(EQ_DIR)/$*/synth.log 2>&1 < /dev/null || { tail -20 $(EQ_DIR)/$*/synth.log; exit 1; }
-	@$(GATESYN) ref --top $* $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) --blackbox gnl_clk_gate \
-	  -D GNL_ASAP7_MACROS -F $(FILELIST) -o $(EQ_DIR)/$*/synth/ref.v \
-	  --findings $(EQ_DIR)/$*/synth/ref.findings > $(EQ_DIR)/$*/ref.log 2>&1 || { tail -20 $(EQ_DIR)/$*/ref.log; exit 1; }
-	@cp $(EQ_DIR)/$*/synth/ref.v $(EQ_DIR)/$*/synth/ref.v.boxes $(EQ_DIR)/$*/synth/ref.findings $(EQ_DIR)/$*/eq/in/
-	@cp $(EQ_DIR)/$*/synth/$*.v $(EQ_DIR)/$*/eq/in/net.v
-	@cp -r $(EQ_DIR)/$*/synth/stages $(EQ_DIR)/$*/eq/in/st
+	@rm -rf $(1) && mkdir -p $(1)/synth $(1)/eq/in
+	@$(SYNTH_RUN) top=$(2) sdc=$(call unit_sdc,$(2)) out=$(1)/synth stages=$(1)/synth/stages \
+	  'params=$(3)' > $(1)/synth.log 2>&1 < /dev/null || { tail -20 $(1)/synth.log; exit 1; }
+	@$(GATESYN) ref --top $(2) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)) --blackbox gnl_clk_gate \
+	  -D GNL_ASAP7_MACROS $(addprefix -G,$(3)) -F $(FILELIST) -o $(1)/synth/ref.v \
+	  --findings $(1)/synth/ref.findings > $(1)/ref.log 2>&1 || { tail -20 $(1)/ref.log; exit 1; }
+	@cp $(1)/synth/ref.v $(1)/synth/ref.v.boxes $(1)/synth/ref.findings $(1)/eq/in/
+	@cp $(1)/synth/$(2).v $(1)/eq/in/net.v
+	@cp -r $(1)/synth/stages $(1)/eq/in/st
 	@printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$*'" "verilog_design2_top: '$*'" \
+	  "verilog_design1_top: '$(2)'" "verilog_design2_top: '$(2)'" \
 	  "liberty_files: [$(call quoted,$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS))]" "mode: replace" "coarse_cells: true" \
-	  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/$*/eq/in/ref.findings && echo dont_care || echo free)" \
-	  "clock: [$(call quoted,$(or $(PNR_CLOCKS_$*),$(PNR_CLOCKS)))]" \
-	  $(if $(PNR_CLOCKS_$*),"control_rule: off") "hints: ['in/st']" "threads: $(JOBS)" "budget_wall_s: 3600" \
-	  > $(EQ_DIR)/$*/eq/job.yaml
-	@cd $(EQ_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo "eqcheck exit $$?" > $(EQ_DIR)/$*/eq/exit.txt
-	@{ grep -E 'FLOW-040' $(EQ_DIR)/$*/synth.log; cat $(EQ_DIR)/$*/eq/exit.txt; \
-	  grep -o 'Verdict: [A-Z-]*' $(EQ_DIR)/$*/eq/eq.log; } | tee $(EQ_DIR)/$*/summary.txt
-	@grep -qx 'eqcheck exit 0' $(EQ_DIR)/$*/summary.txt || { echo "synth-eq: $* not proved equal"; exit 1; }
+	  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(1)/eq/in/ref.findings && echo dont_care || echo free)" \
+	  "clock: [$(call quoted,$(or $(PNR_CLOCKS_$(2)),$(PNR_CLOCKS)))]" \
+	  $(if $(PNR_CLOCKS_$(2)),"control_rule: off") "hints: ['in/st']" "threads: $(JOBS)" "budget_wall_s: 3600" \
+	  > $(1)/eq/job.yaml
+	@cd $(1)/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo "eqcheck exit $$?" > $(1)/eq/exit.txt
+	@{ grep -E 'FLOW-040' $(1)/synth.log; cat $(1)/eq/exit.txt; \
+	  grep -o 'Verdict: [A-Z-]*' $(1)/eq/eq.log; } | tee $(1)/summary.txt
+	@grep -qx 'eqcheck exit 0' $(1)/summary.txt || { echo "synth-eq: $(2) not proved equal"; exit 1; }
+endef
+
+synth-eq-%:
+	@echo "synthesis and equivalence: $* at full size"
+	$(call synth_eq_recipe,$(EQ_DIR)/$*,$*,)
+
+# The whole design of each shipped build as one proof, with both clocks
+PNR_CLOCKS_gnl_top := i_core_clk i_sample_clk
+
+synth-eq-top: $(addprefix synth-eq-top-,$(BUILDS))
+
+synth-eq-top-%:
+	@echo "synthesis and equivalence: gnl_top, build $*"
+	$(call synth_eq_recipe,$(EQ_DIR)/top-$*,$(TOP),$(patsubst -G%,%,$(PARAMS_$*)))
 
 # Gate level: the default build at full size, synthesized whole, in Poppy with
 # the platform's cell models and the testbench's macro models. Its top module
@@ -202,3 +218,7 @@ gates-acq:
 	  && grep -qx 'exit 0' $(GATES_DIR)/acq/sim.log || { echo "gates-acq: simulation failed"; exit 1; }
 	@cp $(BUILD_DIR)/tests/$(GATES_ACQ_TEST)/trace_acq.txt $(GATES_DIR)/acq/trace_acq.txt
 	@cd $(GATES_DIR)/acq && $(PYTHON) $(abspath dv/top/check_acq.py)
+
+# Sign-off figures of every block that make pnr lays out, one line each
+pnr-table:
+	@$(PYTHON) tools/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
