@@ -130,6 +130,9 @@ pnr-summary-%:
 EQ_UNITS := $(PNR_UNITS)
 EQ_DIR = $(abspath $(BUILD_DIR))/synth-eq
 
+# Phony, so that make does not take synth-eq-top for a unit called top
+.PHONY: synth-eq synth-eq-top gates-synth gates-reset gates-acq pnr-table
+
 synth-eq: $(addprefix synth-eq-,$(EQ_UNITS))
 
 # One eqcheck job in folder $(1) for top $(2) with parameters $(3): synthesis
