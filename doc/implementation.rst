@@ -58,13 +58,50 @@ gnl_loop (37 ps short)
     valids ahead of it and its own channel compare. Assertions check that each
     ready equals the dispatcher's pick.
 
-Unit synthesis
---------------
+RAM macros
+----------
 
-Measured with ``make synth-unit UNIT=<unit>`` at full size. Area is in square
-micrometres and includes the RAM macros. Slack is the synthesis estimate
-after placement wires, clock tree and port buffers. Synthesis trades spare
-time for area, so a met unit shows little slack.
+The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
+the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
+halo, take the least floorplan area. The default build now holds 94 macros
+with 58,099 square micrometres of macro area, against 60 macros and 109,611
+square micrometres with the earlier fixed choice. Most of the saving is the
+corner-turn RAM, whose 512 x 40 banks now take four fakeram7_128x64 each
+instead of two fakeram7_2048x39.
+
+Register files in layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+gnl_trk first failed to route with 419 DRC violations at its register files.
+A layout of the wrapper alone with two fakeregfile_128x64 tiles
+(``make pnr-gnl_ram_1r1w PNR_PARAMS_gnl_ram_1r1w="WIDTH=128 DEPTH=128"``)
+showed the cause. The router left 387 shorts, spacing and end-of-line faults,
+all at the one tile that the macro placer had put against the left core edge
+with its pin edge facing that edge. The other tile, whose pins faced the core,
+had none. A fakeregfile carries every signal pin on one edge, 144 nm apart
+(96 nm on the smaller ones), and its M4 power straps end 24 nm from that
+edge, so all of its pins must escape sideways through the 2 um halo. The power
+grid and the halo were not the cause. With the platform's 2 um halo and the
+two tiles placed by ``syn/pnr/macro_columns.tcl`` (pins facing the core) the
+same layout routed with no violation.
+
+The gnl_trk layout therefore places its register files with that script, in
+two columns along the left and right core edges, each facing inward. The area
+choice also changed its channel state at 8 channels from eleven
+fakeregfile_128x64 to fifteen fakeregfile_32x46. Without the script gnl_trk
+also routed cleanly with the smaller tiles (WC setup 86.3 ps, hold 35.5 ps),
+but the full-size tracking unit uses fakeregfile_128x64 again, so the layout
+keeps the columns.
+
+Unit synthesis and equivalence
+------------------------------
+
+Measured with ``make synth-eq`` at full size, which synthesizes each unit on
+its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
+the netlist equal to the unit's RTL. Area is in square micrometres and
+includes the RAM macros. Slack is the synthesis estimate after placement
+wires, clock tree and port buffers. Synthesis trades spare time for area, so a
+met unit shows little slack.
 
 .. list-table::
    :header-rows: 1
@@ -74,51 +111,72 @@ time for area, so a met unit shows little slack.
      - Registers
      - Area
      - Slack (ps)
+     - Equivalence
    * - gnl_fe
      - 8,704
      - 1,897
      - 1,200
      - +2
+     - equal
    * - gnl_imit
      - 23,565
      - 3,371
      - 3,364
      - +9
+     - equal
    * - gnl_dec
      - 5,001
      - 1,199
      - 700
      - +177
+     - equal
    * - gnl_code
      - 19,067
      - 5,022
      - 10,027
      - +20
+     - equal
    * - gnl_acq
-     - 35,786
-     - 8,698
-     - 72,723
-     - +68
+     - 36,725
+     - 8,706
+     - 30,170
+     - +1
+     - equal
    * - gnl_dfft
      - 52,713
      - 13,063
      - 19,084
      - +65
+     - equal
    * - gnl_det
      - 31,815
      - 9,880
      - 5,157
      - +17
+     - equal
    * - gnl_trk
-     - 52,621
-     - 15,032
-     - 13,054
-     - +13
+     - 52,603
+     - 15,028
+     - 13,065
+     - +45
+     - equal
    * - gnl_loop
-     - 32,684
-     - 6,577
-     - 19,273
-     - +4
+     - 34,748
+     - 6,581
+     - 12,172
+     - +5
+     - equal
+   * - gnl_time
+     - 52,164
+     - 12,700
+     - 10,288
+     - -59
+     - equal
+
+gnl_time misses the clock on its own by 59 ps, on the path from
+``i_start`` to ``o_start_ready``. That path runs from port to port, so the
+unit constraints leave it only 20% of the period. In the whole design
+(below) the same logic meets the clock.
 
 Full-size synthesis
 -------------------
@@ -137,23 +195,34 @@ Measured with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 338,316
-     - 79,960
-     - 160,029
-     - +1
-     - 23 fakeram7_2048x39, 9 fakeram7_256x256, 28 fakeregfile_128x64
+     - 342,261
+     - 80,796
+     - 109,132
+     - +59
+     - 50 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 28 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 316,947
-     - 79,781
-     - 149,424
-     - +48
-     - 21 fakeram7_2048x39, 9 fakeram7_256x256, 24 fakeregfile_128x64
+     - 317,921
+     - 80,627
+     - 101,556
+     - +17
+     - 44 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 24 fakeregfile_64x64
 
-The macros take 109,611 of the 160,029 square micrometres of the default
-build. The RAM wrapper gives each of the eight corner-turn banks (512 words of
-40 bits at full size) two fakeram7_2048x39 macros, which are filled a quarter
-deep and about half wide. Four fakeram7_256x32 macros per bank would hold the
-same words in a fifth of the area.
+``make synth-eq-top`` synthesizes each shipped build whole, with the same
+script and constraints as ``make synth``, and proves the netlist equal to the
+RTL in one proof. The 94 macros are compared at their pins. The proof runs
+with both clocks, so glitches on clocks and resets and the clock-domain
+crossings are not checked, and values the RTL leaves unknown (an out-of-range
+index, a read of an unwritten word) may take any value in the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Result
+   * - default
+     - equal
+   * - l1only
+     - equal
 
 Layout
 ------
@@ -161,13 +230,12 @@ Layout
 The layout build has 32 lanes, 6 L1 and 2 L5 channels and both options on.
 It is well over 40,000 cells, so ``make pnr`` lays it out unit by unit from
 one flow configuration (``syn/pnr/config.mk``) and the unit constraints
-above. ``syn/pnr/units.mk`` gives each unit's parameters. gnl_dfft and
-gnl_trk are over 40,000 cells on their own. Their size barely depends on
-lanes or channels, since the FFT, the correlator datapath and, below 4,096
-bits, the channel state in flops make up most of it, so they are laid out
-whole. A unit passes when every net is routed, the router leaves no DRC
-violation, setup and hold slack are not negative at either corner, and the
-routed netlist is proved equal to the RTL.
+above. ``syn/pnr/units.mk`` gives each unit's parameters. gnl_dfft, gnl_trk
+and gnl_time are over 40,000 cells on their own. Their size barely depends on
+lanes or channels, so they are laid out whole. A unit passes when every net is
+routed, the router leaves no DRC violation, setup and hold slack are not
+negative at either corner, and the routed netlist is proved equal to the RTL.
+``make pnr-table`` prints the table below from the units' reports.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +247,7 @@ routed netlist is proved equal to the RTL.
      - BC setup / hold (ps)
      - Routing
      - Equivalence
+     - Macros
    * - gnl_fe
      - 10,767
      - 2,983
@@ -186,6 +255,7 @@ routed netlist is proved equal to the RTL.
      - 730 / 10
      - clean
      - equal
+     - none
    * - gnl_imit
      - 27,089
      - 8,388
@@ -193,6 +263,7 @@ routed netlist is proved equal to the RTL.
      - 621 / 13
      - clean
      - equal
+     - none
    * - gnl_dec
      - 6,654
      - 1,738
@@ -200,6 +271,7 @@ routed netlist is proved equal to the RTL.
      - 727 / 12
      - clean
      - equal
+     - none
    * - gnl_code
      - 17,054
      - 40,082
@@ -207,13 +279,15 @@ routed netlist is proved equal to the RTL.
      - 837 / 11
      - clean
      - equal
+     - 2 fakeram7_2048x39
    * - gnl_acq
-     - 35,967
-     - 56,006
-     - 337 / 42
-     - 783 / 10
+     - 34,806
+     - 49,197
+     - 157 / 45
+     - 698 / 9
      - clean
      - equal
+     - 5 fakeram7_256x256, 8 fakeram7_128x64
    * - gnl_dfft
      - 61,565
      - 26,639
@@ -221,6 +295,7 @@ routed netlist is proved equal to the RTL.
      - 282 / 9
      - clean
      - equal
+     - 1 fakeram7_256x256
    * - gnl_det
      - 46,138
      - 12,762
@@ -228,44 +303,84 @@ routed netlist is proved equal to the RTL.
      - 677 / 7
      - clean
      - equal
+     - none
    * - gnl_trk
-     - 78,148
-     - 30,338
-     - see below
-     - see below
-     - 419 DRC violations
-     - not run
-   * - gnl_loop
-     - 51,014
-     - 14,980
-     - 81 / 38
-     - 238 / 8
+     - 78,944
+     - 26,437
+     - 121 / 29
+     - 505 / 4
      - clean
      - equal
+     - 15 fakeregfile_32x46
+   * - gnl_loop
+     - 49,821
+     - 14,986
+     - 97 / 39
+     - 240 / 8
+     - clean
+     - equal
+     - 2 fakeram7_128x64
+   * - gnl_time
+     - 90,914
+     - 20,177
+     - -30 / -124
+     - 204 / -98
+     - clean
+     - equal
+     - 1 fakeram7_256x32
 
 Cells are the standard cells after routing, fillers and taps left out, and the
 core area is in square micrometres. "Clean" means every net routed and no
-DRC violation left by the router. Eight units meet every target.
+DRC violation left by the router.
 
-At 32 lanes the synthesis estimate of gnl_det misses the clock by 11 ps,
-but the routed block meets setup with 81 ps to spare at the slow corner.
+Each figure comes from ``make pnr-<unit>`` on the current RTL, and nine
+units meet every target. gnl_acq, gnl_loop, gnl_trk and gnl_time were laid
+out for the first time with the new macro choice. gnl_time meets routing and
+equivalence but not timing. Its worst hold paths run from the wide record
+inputs (``i_corr``) straight into the record FIFO registers of ``u_rec``, and
+8,448 endpoints failed hold after global routing. The unit constraints launch
+an input 20 ps after an ideal clock edge, while the worst register captures
+319 ps after that edge through the clock tree of gnl_time. Hold repair
+stopped at its buffer limit (15,204 buffers) with 124 ps still missing, and
+the buffers it added on ``i_sc`` pushed the setup path from ``i_sc`` to
+``u_base.sc_lead_r`` 30 ps past the clock. A trial outside the repository timed the ports
+against a virtual clock that took the spread of the unit's own register clock
+latency after clock tree synthesis (80.9 ps early, 356.2 ps late). That made
+hold worse (-259 ps at BC), so it was not kept. Both misses need a change in gnl_time or in how the unit
+constraints model a neighbour's clock, and neither was made here.
 
-gnl_trk misses the routing target. Its channel state at 8 channels goes to
-eleven fakeregfile_128x64 macros spread through the core, and the router
-leaves spacing faults and shorts between signal wires and the macros' own
-power pins along their M4 edges. With a 2 um halo it left 1,120 violations,
-and with the 10 um halo in the configuration 419. Extraction refuses a
-layout with shorts, so the flow stops before its sign-off report. After
-global routing the worst setup slack was 134 ps and the worst hold slack
-10 ps over both corners.
+Gate level
+----------
+
+The default build at full size, synthesized whole by ``make gates-synth``
+(the same script, constraints and cells as ``make synth-default``), runs in
+the simulator with the platform's RVT cell models and the testbench's macro
+models.
+
+``make gates-reset`` starts every flop and every macro word unknown, holds
+both resets for 40 core cycles, releases them, and checks for 400 core cycles
+that every control output is known: the AXI valid and ready outputs, the
+record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
+AGC words. It passes. With the resets never asserted the same check fails, so
+it does see unknown values.
+
+``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
+size, as ``top_acq_search_full_macros``) on the netlist. The netlist keeps
+none of the internal nets that the checker traces, so the RTL runs the same
+stimulus first and its trace stands in, and the checker then holds the
+netlist's ring records to the transaction model's results. The netlist
+simulates about 150 samples a second in the four-state simulator, so the
+20 ms capture alone takes about 95 minutes. The run had not finished when this
+page was written, so the search on gates has no result yet.
 
 What was not run
 ----------------
 
-The layout covers the nine units above. gnl_time is not in
-``syn/pnr/units.mk`` and has not been laid out, and gnl_top is not laid out
-whole, since it is far over 40,000 cells. The full-size design is synthesized and timed at
-the slow corner only, and no equivalence check was run on the full-size
-netlists. The synthesized netlist has not been simulated, so neither the
-top-level test on the gates nor the check that every control output is
-known after reset from an unknown start has been run.
+gnl_top is not laid out whole, since it is far over 40,000 cells, and no unit
+is laid out at full size. The full-size tracking unit would place eleven
+fakeregfile_128x64 tiles, and the column placement was shown to route that
+macro only on the wrapper alone with two tiles. gnl_time misses setup and
+hold in layout (above). The gate-level runs use the default build at full
+size. The L1-only netlist and the layout-size netlist were not simulated, and
+no netlist was simulated with timing. The full-size design is timed at the slow
+corner only, by the synthesis estimate.
