@@ -368,10 +368,13 @@ it does see unknown values.
 size, as ``top_acq_search_full_macros``) on the netlist. The netlist keeps
 none of the internal nets that the checker traces, so the RTL runs the same
 stimulus first and its trace stands in, and the checker then holds the
-netlist's ring records to the transaction model's results. The netlist
-simulates about 150 samples a second in the four-state simulator, so the
-20 ms capture alone takes about 95 minutes. The run had not finished when this
-page was written, so the search on gates has no result yet.
+netlist's ring records to the transaction model's results. It passes. The
+netlist wrote the capture and the verified search record, both equal byte for
+byte to the RTL's, and the checker found the model's peak (code bin 595,
+Doppler bin 3) with no problem. The netlist simulates about 150 to 200
+samples a second in the four-state simulator, so the run takes about 95
+minutes. Its steps were run one by one, on the RTL run of the same test from
+``dv/macros/tests.txt``, rather than through the make target in one go.
 
 What was not run
 ----------------
