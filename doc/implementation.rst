@@ -82,8 +82,9 @@ had none. A fakeregfile carries every signal pin on one edge, 144 nm apart
 (96 nm on the smaller ones), and its M4 power straps end 24 nm from that
 edge, so all of its pins must escape sideways through the 2 um halo. The power
 grid and the halo were not the cause. With the platform's 2 um halo and the
-two tiles placed by ``syn/pnr/macro_columns.tcl`` (pins facing the core) the
-same layout routed with no violation.
+two tiles placed by ``syn/pnr/macro_columns.tcl`` (pins facing the core,
+``POST_MACRO_PLACE_TCL`` set to the script in the environment) the same
+layout routed with no violation.
 
 The gnl_trk layout therefore places its register files with that script, in
 two columns along the left and right core edges, each facing inward. The area
