@@ -109,6 +109,9 @@ module gnl_time_chan
       W_TAP45: return 32'h0380_0380;
       W_TAP6:  return 32'h0000_0300;
       W_LEN:   return 32'h03FF_0000;
+      W_PLL:   return CH_LOOP_PLL_RESET;
+      W_FD:    return CH_LOOP_FD_RESET;
+      W_LOOP:  return CH_LOOP_CTRL_RESET;
       default: return 32'h0;
     endcase
   endfunction
