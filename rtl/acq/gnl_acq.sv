@@ -120,6 +120,7 @@ module gnl_acq
       .DEPTH(SNAP_DEPTH)
   ) u_snap (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_snap_we || rd_issue),
       .i_we   (i_snap_we),
       .i_addr (i_snap_we ? i_snap_addr : rd_addr_r),

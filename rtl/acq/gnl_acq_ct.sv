@@ -165,6 +165,7 @@ module gnl_acq_ct
           .DEPTH(PAIRS * 8)
       ) u_bank (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (bank_write[buffer][bank] || bank_read[buffer][bank]),
           .i_we   (bank_write[buffer][bank]),
           .i_addr (bank_write[buffer][bank] ? i_drain_addr : stream_addr),

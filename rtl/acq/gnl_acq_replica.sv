@@ -56,6 +56,7 @@ module gnl_acq_replica
       .DEPTH(CODE_CHIPS)
   ) u_cbuf_preload (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_cbuf_we),
       .i_waddr(CBUF_AW'(i_cbuf_addr)),
       .i_wdata(i_cbuf_chip),
@@ -69,6 +70,7 @@ module gnl_acq_replica
       .DEPTH(CODE_CHIPS)
   ) u_cbuf_feed (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_cbuf_we),
       .i_waddr(CBUF_AW'(i_cbuf_addr)),
       .i_wdata(i_cbuf_chip),

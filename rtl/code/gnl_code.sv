@@ -65,6 +65,7 @@ module gnl_code
       .DEPTH(NUM_CH)
   ) u_cfg_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_ccfg_we),
       .i_waddr(CH_AW'(i_ccfg_ch)),
       .i_wdata(i_ccfg),
@@ -260,6 +261,7 @@ module gnl_code
         .DEPTH(BANK_DEPTH)
     ) u_cmem (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bank_en[bank]),
         .i_we   (bank_we[bank]),
         .i_addr (bank_addr[bank]),
@@ -329,6 +331,7 @@ module gnl_code
       .DEPTH(NUM_CH)
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (s2_valid_r),
       .i_waddr(s2_ch_r),
       .i_wdata(state_next),

@@ -387,6 +387,7 @@ module gnl_dfft
       .DEPTH(DEPTH)
   ) u_nc_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_write),
       .i_addr (ram_addr),

@@ -8,8 +8,7 @@ module gnl_ram_1p #(
     localparam int unsigned AW    = $clog2(DEPTH)
 ) (
     input  logic             i_clk,
-    // Units that predate the reset port leave it open, so it defaults to idle
-    input  logic             i_rst_n = 1'b1,
+    input  logic             i_rst_n,
     input  logic             i_en,
     input  logic             i_we,
     input  logic [   AW-1:0] i_addr,

@@ -9,8 +9,7 @@ module gnl_ram_1r1w #(
     localparam int unsigned AW    = $clog2(DEPTH)
 ) (
     input  logic             i_clk,
-    // Units that predate the reset port leave it open, so it defaults to idle
-    input  logic             i_rst_n = 1'b1,
+    input  logic             i_rst_n,
     input  logic             i_we,
     input  logic [   AW-1:0] i_waddr,
     input  logic [WIDTH-1:0] i_wdata,

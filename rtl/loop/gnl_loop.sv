@@ -250,6 +250,7 @@ module gnl_loop
       .DEPTH(NUM_CH)
   ) u_cfg_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (filling || (i_lcfg_we && 32'(i_lcfg_ch) < NUM_CH)),
       .i_waddr(filling ? CFG_AW'(fill_r) : CFG_AW'(i_lcfg_ch)),
       .i_wdata(filling ? '0 : i_lcfg),
@@ -263,6 +264,7 @@ module gnl_loop
       .DEPTH(NUM_CH)
   ) u_reinit_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH),
       .i_waddr(CFG_AW'(i_reinit_ch)),
       .i_wdata({i_reinit_gen, i_reinit_nco.carr_rate, i_reinit_nco.code_rate}),
@@ -345,6 +347,7 @@ module gnl_loop
       .DEPTH(STATE_DEPTH)
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),

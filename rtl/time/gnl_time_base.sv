@@ -310,6 +310,7 @@ module gnl_time_base
       .DEPTH(NUM_CH)
   ) u_latch_buf (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_meas_valid),
       .i_waddr(fill_r[$clog2(NUM_CH)-1:0]),
       .i_wdata(i_meas),

@@ -202,6 +202,7 @@ module gnl_time_chan
       .DEPTH(RAM_DEPTH)
   ) u_shadow (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),

@@ -133,6 +133,7 @@ module gnl_trk_dp
       .DEPTH(NUM_CH)
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ctl_r[10].valid && ctl_r[10].live),
       .i_waddr(ctl_r[10].ch),
       .i_wdata(st_wr_bits),

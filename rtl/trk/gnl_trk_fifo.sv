@@ -46,6 +46,7 @@ module gnl_trk_fifo
       .DEPTH(DEPTH)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (push),
       .i_waddr(wr_ptr_r),
       .i_wdata(i_data),
