@@ -30,7 +30,7 @@ set_input_delay -clock sample_clk -min 200 $sample_in
 set_output_delay -clock sample_clk -max [expr 0.3 * $sample_period] $sample_out
 set_output_delay -clock sample_clk -min -200 $sample_out
 
-# Each reset only feeds the first flop of its two-flop synchronizer, so it is timed like any input
+# Each reset feeds only the two flops of its synchronizer, so it is timed like any input
 set_input_delay -clock core_clk -max [expr 0.3 * $core_period] [get_ports i_core_rst_n]
 set_input_delay -clock core_clk -min 20 [get_ports i_core_rst_n]
 set_input_delay -clock sample_clk -max [expr 0.3 * $sample_period] [get_ports i_sample_rst_n]
