@@ -5,7 +5,9 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. Each row below is a case that failed on the
 plan as it then stood, with the fix that went into the design and the test or
 run that covers it. The second table holds the cases of a later review of the
-same plan. A row whose test is missing says so.
+same plan, and the third the faults that reading the RTL, its results and its
+test runs showed once every unit ran at the top level. A row whose test is
+missing, or whose test still fails, says so.
 
 First review
 ------------
@@ -46,7 +48,7 @@ First review
      - medium
      - A channel always starts on the first pair after a code epoch with its
        LFSRs at their initial state, and its first dump is marked partial.
-     - ``loop_handoff``, ``trk_start_disable``
+     - ``loop_handoff``, ``trk_start_disable``, ``top_full_search``
    * - O5
      - An alpha tracker with alpha a power of two averages at most two
        updates, a 40% error on the prompt at 30 dB-Hz.
@@ -127,13 +129,13 @@ First review
      - A full-scale cell accumulated over 64 ms exceeds 32 bits.
      - low
      - Cells saturate and the record flags a saturated dwell.
-     - not yet written (no test drives a cell into saturation)
+     - ``det_model_saturated``
    * - B7
      - At a two-cycle gap one channel cannot be re-issued through a deep
        pipeline.
      - low
      - The three-cycle gap gives 12 cycles per L5 pair.
-     - ``trk_sched8``, ``trk_full_load``
+     - ``trk_sched8``, ``trk_full_load``, ``top_track_all``
 
 Second review
 -------------
@@ -190,3 +192,208 @@ Second review
      - The first entry accepted after an overflow carries a samples-lost bit,
        which sets a clearable status in the core.
      - ``lib_fifo_overflow``, ``fe_overflow``, ``top_fifo_overflow``
+
+Code review of the RTL
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The DLL discriminator is divided by the total early and late power,
+       noise included, so its slope falls from about 4 to 0.56 per chip at 30
+       dB-Hz and the 1 Hz loop runs at about a seventh of its bandwidth.
+     - high
+     - The discriminator is divided by the prompt's signal power with the known
+       noise power of the 3-bit samples taken out, with four chips of divider
+       range so noise does not clip it.
+     - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45`` (1.088, 1.155 and 1.029
+       Hz against 1.006 Hz)
+   * - C2
+     - The tracking RMS code error came from 300 ms runs started at the true
+       phase, shorter than the DLL's time constant, so it read 0.19 times the
+       textbook jitter.
+     - high
+     - Each run settles for 500 ms before its 300 ms window, and the ratio to
+       the textbook jitter at the measured bandwidth must lie between 1/1.5 and
+       1.5.
+     - ``track_30dbhz``
+   * - C3
+     - With the FLL assist on every 30 dB-Hz run slips within 100 ms, because
+       nothing takes the assist out once the PLL has locked.
+     - high
+     - The assist is handed over when the lock indicator sets and comes back on
+       loss of lock, and acts only on signals strong enough for a 1 ms
+       frequency discriminator. The PLL is third order, so a 20 Hz/s ramp
+       leaves no static phase error.
+     - ``track_30dbhz_fll`` (default configuration)
+   * - C4
+     - The micro-operation table names engine registers by bare numbers, so it
+       cannot be read against the loop specification.
+     - low
+     - Register roles are named in the loop package and used throughout the
+       table.
+     - ``loop_*`` (bit for bit against the model)
+   * - C5
+     - A seeded L5 channel can start up to 0.25 L1 chip early because a dump
+       carries no code fraction, and an L5 channel started by the host never
+       finds its NH phase.
+     - medium
+     - The dump carries the code fraction, and the loop engine finds the NH
+       phase of a host-started L5 channel from its prompt signs.
+     - ``loop_seed_l5``, ``loop_l5_nh``, ``trk_split``
+   * - C6
+     - The floating-point loop model slips in 1.1% of 300 ms runs at 30 dB-Hz
+       and 20 Hz/s.
+     - medium
+     - Third-order PLL and the FLL hand-over of C3. The model now slips in
+       about 3 of 10,000 runs, which stands in the known issues.
+     - ``track_30dbhz`` (model runs beside it)
+   * - C7
+     - With a tone 30 dB above the noise 4 of 100 trials verify a wrong peak.
+       gnl_fe truncates its DC estimate, and the half-LSB offset becomes a DC
+       line 10 dB below the noise once the AGC has brought the noise down to
+       0.4 of an ADC step. It correlates with the code alike in every
+       millisecond.
+     - high
+     - The DC estimate is rounded. The snapshot's DC falls to -28 dB and no
+       wrong peak is verified in 100 trials.
+     - ``stats_acq_tone``, ``fe_basic``, ``top_sample_path``
+   * - C8
+     - A search job with V of 24 is accepted, and a test that cannot fit the
+       snapshot only trips an assertion.
+     - medium
+     - Refused at submission with its own cause, VMS.
+     - ``time_refusals``, ``top_host_vms``
+   * - C9
+     - Five CMEM_DATA writes while memory-coded channels read one bank overrun
+       the four-entry write buffer and a write is lost.
+     - high
+     - The write response is held while the buffer is full, for at most 124
+       cycles.
+     - ``code_cmem_hold``, ``time_cmem_hold``, ``top_track_cmem``
+   * - C10
+     - Samples stop while a job waits for its confirmation or penalty, and the
+       job, its entry and its channel are held for good.
+     - high
+     - Waits also count core milliseconds and end with an ACQ_ABORT_TIMEOUT
+       record after the window plus two.
+     - ``time_wait_bound``, ``top_acq_timeout``, ``fsva_jobq_core_ms``, the
+       ``jobq_end`` proofs
+   * - C11
+     - A dwell of ten tests records tests_run as 2.
+     - low
+     - tests_run and tests_passed saturate at 7.
+     - ``det_model_saturated``
+   * - C12
+     - The record lists its peaks in slot order, which the specification does
+       not state.
+     - low
+     - Peaks are listed strongest first, empty slots last.
+     - ``det_model_segments``, ``top_acq_order``
+   * - C13
+     - A capture that aborts between the segments of an NC = 24 pass leaves a
+       partly accumulated pass, which the next job evaluates.
+     - high
+     - Every capture abort clears gnl_acq, gnl_dfft and the evaluation, and the
+       job ends in one abort record.
+     - ``det_model_abort``
+   * - C14
+     - No test drives an NC cell into saturation, so the saturated flag and
+       what the floor and peak list do are untested.
+     - low
+     - The behaviour is specified and tested.
+     - ``det_model_saturated``
+   * - C15
+     - Channels that the host starts together keep their code epochs within a
+       few pairs, and the four-entry dump FIFO drops most of their dumps every
+       millisecond.
+     - high
+     - The dump FIFO holds one dump per channel in a two-port RAM.
+     - ``top_full_load``, ``top_full_load_l1only``, ``trk_dump_drop``
+   * - C16
+     - An epoch pair refused by a full pair ring gets no pass, so the
+       measurement epoch never completes and every later epoch is skipped until
+       a core reset.
+     - high
+     - A refused epoch pair ends the epoch as abandoned. Its records are
+       dropped and it is counted as skipped.
+     - ``trk_meas_refused``, ``time_abandon``, ``fsva_meas_refused_epoch``, the
+       ``meas_epoch`` proofs
+   * - C17
+     - The macro path of the RAM wrappers has never been simulated, a 512 x 40
+       corner-turn bank takes two 2,048 x 39 macros, and the wrappers' read
+       strobe and bank register have no reset.
+     - medium
+     - Behavioural macro models run the acquisition search and tracking tests
+       on the macro path. Each array's tiling is chosen by footprint with the
+       placement halo, and every instance connects its unit reset.
+     - ``dv/macros`` tests, ``make synth``
+   * - C18
+     - gnl_trk's layout leaves 419 router DRC violations at its register-file
+       macros.
+     - high
+     - A register file whose pin edge faces the core boundary cannot be
+       reached. The macros are placed in columns facing inward.
+     - ``make pnr``
+   * - C19
+     - Each notch has 28 multipliers, 112 in both bands, though a sample leaves
+       three core cycles.
+     - medium
+     - Four shared multipliers and two small squarers per notch, bit-exact with
+       the specification.
+     - ``imit_*``, ``make synth-unit UNIT=gnl_imit``
+   * - C20
+     - In a four-state start the reset synchronizers' outputs stay unknown for
+       two edges, and every assertion that the unit reset disables fires.
+     - low
+     - Both synchronizer flops clear at the first edge that samples the reset.
+     - ``make test-sim2``
+   * - C21
+     - gnl_dec, gnl_acq and gnl_code have no test of a reset in mid-traffic.
+     - medium
+     - Tests added, each with an access in the first cycle after the reset.
+     - ``dec_reset``, ``code_reset``, ``acq_l8_reset``
+   * - C22
+     - After a destination reset gnl_sync_req_ack raises its busy flag with no
+       request pending, so a word offered in that cycle is refused and the
+       interface assertion fires. gnl_fe retries the word.
+     - low
+     - None yet.
+     - ``lib_req_ack_slow_to_fast`` in ``make test-sim2`` (fails)
+   * - C23
+     - L1 bit sync is never declared when the data edge falls on histogram bin
+       7 or 15, whose counters reach the sign bit of their state word.
+     - high
+     - BITSYNC_FIX
+     - ``loop_bitsync``, ``loop_halfslip``
+   * - C24
+     - At 35 dB-Hz a channel handed off 30 Hz off is pulled in by the PLL
+       alone, because the assist acts only above about 38 dB-Hz, and it loses
+       lock again after its first lock.
+     - medium
+     - None yet. The model and the RTL agree, so the fault is in the loop
+       design.
+     - ``loop_fll_pullin`` (fails)
+   * - C25
+     - The third PLL integrator is held only while the FLL assist acts, so a
+       weak channel that loses its signal integrates noise into its frequency.
+     - medium
+     - None yet.
+     - none
+   * - C26
+     - From 0.3 chip off at 45 dB-Hz the DLL closes its error about 1.4 times
+       faster than a first-order loop at its programmed bandwidth (0.15 chip
+       after 100 ms against 0.20).
+     - low
+     - None yet. The discriminator is divided by the prompt power at the
+       current error, which falls as (1 - \|e\|)^2 away from the peak, so the
+       gain grows during pull-in. The loop is at its bandwidth at the tracking
+       point (C1).
+     - ``track_dll_pullin`` (fails)
