@@ -8,6 +8,15 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
+The synthesis, equivalence, layout and gate-level figures below were measured
+before five later RTL changes, which have not been through these flows yet:
+the rounded DC estimate of gnl_fe, the dump FIFO of gnl_trk in a two-port RAM,
+the abandoned measurement epoch (gnl_trk and gnl_time), the wait bound and
+held code-memory writes (gnl_time, gnl_code), and the loop engine's new
+normalization and third-order PLL (gnl_loop). The shared multipliers of
+gnl_imit were synthesized on their own (``make synth-unit UNIT=gnl_imit``)
+but not laid out.
+
 Constraints
 -----------
 
@@ -26,8 +35,8 @@ A unit's ports meet registers of its neighbours, so each side of a port gets
 straight to another has only 20% left. The top-level ports get 30% of their
 own clock. Every port has a separate minimum delay (20 ps on the core clock,
 200 ps on the sample clock, and the negative of these on outputs), and the
-reset ports are timed like any input, because each one only feeds the first
-flop of its two-flop synchronizer.
+reset ports are timed like any input, because each one feeds only the two
+flops of its synchronizer.
 
 The setup uncertainty is 50 ps on the core clock and 100 ps on the sample
 clock. Hold keeps 20 ps, because it launches and captures on the same edge
