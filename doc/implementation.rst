@@ -9,14 +9,13 @@ figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
 The synthesis, equivalence, layout and gate-level figures below were measured
-before five later RTL changes, which have not been through these flows yet:
-the rounded DC estimate of gnl_fe, the dump FIFO of gnl_trk in a two-port RAM,
-the abandoned measurement epoch (gnl_trk and gnl_time), the wait bound and
-held code-memory writes (gnl_time, gnl_code), the record peak order and abort path of
-gnl_det, and the loop engine's new
-normalization and third-order PLL (gnl_loop). The shared multipliers of
-gnl_imit were synthesized on their own (``make synth-unit UNIT=gnl_imit``)
-but not laid out.
+before six later RTL changes, which have not been through these flows yet: the
+rounded DC estimate of gnl_fe, the dump FIFO of gnl_trk in a two-port RAM, the
+abandoned measurement epoch (gnl_trk and gnl_time), the wait bound and held
+code-memory writes (gnl_time, gnl_code), the record peak order and abort path
+of gnl_det, and the loop engine's new normalization and third-order PLL
+(gnl_loop). The shared multipliers of gnl_imit were synthesized on their own
+(``make synth-unit UNIT=gnl_imit``) but not laid out.
 
 Constraints
 -----------
