@@ -3,15 +3,14 @@ Formal proofs
 
 We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
-Four of them are proved unbounded. The FIFO property is proved only to a
-bounded depth, and the job-queue bound without samples waits for an RTL
-change (both below).
+Four of them are proved unbounded. The FIFO property is not proved, and its
+check with free clocks finds an RTL fault. The job-queue bound without
+samples waits for an RTL change (both below).
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
 the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
-only the harness assertions are checked. The asynchronous FIFO harness needs
-the global clock of multiclock mode, which read_slang does not accept, so that
-one harness is read with read_verilog -formal.
+only the harness assertions are checked. The asynchronous FIFO harness turns
+each clock into an edge input of its own (see its section).
 
 The properties come from the specification (``doc/interface.rst`` and
 ``doc/spec``). Where a proof needs to see inside a unit, for example to cut a
@@ -255,51 +254,69 @@ apart.
 Asynchronous FIFO (fifo_order)
 ------------------------------
 
-gnl_async_fifo is read with WIDTH = 1. Both clocks and all inputs are free,
-except that each input changes only at an edge of its own clock and both
-sides start in reset. Either reset can then be asserted at any time and for
-any length, so the whole-FIFO handshake is part of every run.
+gnl_async_fifo is read with WIDTH = 2 at its only depth, 16 entries with
+5-bit Gray pointers. Each solver step is one instant of time, and a clock
+input that is high in a step is a rising edge of that clock in that step.
+Before ``prep``, formal/fifo_order/clock_tick.v replaces every flop by a
+global-clock flop that loads only in steps where its own clock input is
+high, and the script then checks that no clocked flop is left. Either clock,
+or both together, may rise in any step, the resets and all other inputs are
+free, and both sides start in reset. A step with no edge at all changes
+nothing, so it is left out.
 
-We use a tagged-word argument. The harness picks an arbitrary index K and
-counts accepted words within a write segment, which starts whenever the write
-side clears its pointer (its own reset, or a handshake started by the read
-side). Word K of the segment is remembered together with whether a drop came
-just before it. The read side is tied to a segment once it has seen that
-segment's request while waiting or acknowledging. The harness keeps its own
-copy of the two request flops for this, so a request sampled before the
-segment started never counts. From then on pop number K must carry word K and
-its lost flag. The counts run modulo 32, twice the depth, like the Gray
-pointers. One data bit is enough, because the solver may give word K any
-value and every other word the opposite one, so a lost, duplicated or
-reordered word shows up as a wrong bit.
+We use two tagged words. The solver picks an accepted word as the first tag
+and a later accepted word as the second, writes 01 and 10 into them and 00
+into every other word. A segment is the stretch of write edges with
+``o_wr_run`` high, so it ends with every reset or handshake. Since the
+solver may pick any pair, the assertions below say that the popped words are
+accepted words, each popped at most once and in order, and that a word is
+only lost at the end of its segment. They are stated on the ports alone.
 
 ============================  =================================================================
 Assertion                     Meaning
 ============================  =================================================================
-a_tag_data, a_tag_lost        Pop K of the read run carries word K and its lost flag
-a_pop_was_pushed              No pop without an accepted word behind it
-a_capacity                    At most 16 words are held
-a_word_offered                A word accepted three read edges ago is offered
-a_drop_only_full              A word is dropped exactly when 16 words are held as the write side
-                              last saw the read count
+a_written                     No pop returns an entry that was never written (11)
+a_first_once, a_second_once   A tagged word is popped only after it was accepted, and only once
+a_first_order                 The first tag is never popped after the second
+a_second_after                If both are in one segment, the second is popped only after the
+                              first
+a_first_lost                  The first tag is popped with the lost bit that it was written with
+a_drop_full                   No word is dropped while the write side has seen the first tag
+                              popped and fewer than 16 words were accepted after it
 ============================  =================================================================
 
-The harness exposes two FIFO nets with the expose command, the read state
-and the read side's synchronized copy of wr_req. They only decide which
-segment a read run belongs to and never enter a checked value.
+With free clocks the bounded check (free task) fails at step 18. A read reset
+in RD_ACK makes the write side sample rd_ack high, low and high again, so it
+reaches WR_RUN while the read side is back in RD_ACK. A write reset then
+finds rd_ack still high and drops wr_req after three write edges, while the
+read clock makes no edge. The read side never sees the request, keeps its
+pointer, takes the cleared write pointer as 31 entries and pops an entry that
+was never written. fsva_fifo_stale_ack replays this trace in simulation, where
+the RTL assertion a_rd_no_overflow fires. The cause is that WR_REQ accepts an
+acknowledge that is already high, one that belongs to an earlier handshake.
 
-This property is not proved unbounded. In multiclock mode every flop gains a
-copy of its clock and data for the global clock, and abc pdr times out (300 s
-in ``make formal``, 20 minutes in an earlier run). We did not write helper
-invariants for k-induction here, as we did for the scheduler and the epoch
-latch. The bounded proof runs 40 solver steps. A clock edge takes at
-least two steps, so 40 steps cover at most 20 edges of each clock: a full
-reset handshake, a segment of a few words and a second reset, but neither a
-full FIFO nor a pointer wrap, which needs 32 accepted words. We have no
-argument that 40 steps reach every state that matters, so the bounded proof
-is evidence and not a proof of the property. A pointer wrap and a full FIFO
-are covered only by the simulation tests below. That no sample is lost or
-duplicated across the FIFO is therefore not proved.
+The fault needs the read clock to stall for three write edges. gnl_fe writes
+at the 40.92 MHz sample clock and reads at the 491.04 MHz core clock, so the
+prove and bmc tasks assume READ_FAST: a read edge comes after every write
+edge and before or with the next one. The ratio between the clocks is free
+otherwise. Under this assumption the bounded check passes to 24 steps, which
+is 12 or more write edges. That reaches a full handshake and a few accepted
+words, but neither a full FIFO nor a pointer wrap, so it is not a proof.
+
+The prove task runs k-induction (depth 8) with helper invariants h_* and
+does not close yet. The helpers tie the harness counts to the RTL pointers,
+give each side's synchronizer chain a ghost copy of the other side's segment
+number, state, tag flags and sample validity, and bound what each side may
+read or overwrite. The open cases mix the time order of the two chains: the
+write side's samples of the read state and the read side's samples of the
+write state must agree on which handshake came first, and the helpers do not
+say so yet. Until they do, the FIFO property is not proved, and the
+unbounded task reports UNKNOWN, which fails.
+
+The earlier harness used multiclock mode directly, with a sample flop for
+every clock and data bit, and abc pdr timed out after 300 s. With the edge
+model abc pdr also did not finish within 20 minutes on the READ_FAST task, so
+it is not part of ``make formal``.
 
 Results
 -------
@@ -309,12 +326,15 @@ yosys 0.69 and SBY 0.68 on a shared 8-core machine with a load of 20 to 25.
 The whole run took 6 minutes 36 seconds of wall-clock time and 6 minutes of
 processor time. It has not been timed on an idle 4-core machine. The time
 column is wall-clock time, the processor time of the engines in brackets.
+The fifo_order rows come from a later run of its three tasks alone
+(``formal/run.sh fifo_order``, two at a time), wall-clock time only.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 1, 16 words       abc pdr          unbounded   time-out, 300 s
-fifo_order   bmc           WIDTH 1, 16 words       smtbmc bitwuzla  40 steps    pass, 89 s (43 s)
+fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 3 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 91 s
+fifo_order   free          WIDTH 2, 16 words       smtbmc yices     20 steps    fail at step 18, 8 s
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 70 s (31 s)
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 106 s (53 s)
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 28 s (14 s)
@@ -330,13 +350,11 @@ meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   
 nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 96 s (76 s)
 ===========  ============  ======================  ===============  ==========  ==================
 
-``make formal`` therefore fails today, on the FIFO time-out and the two
-tasks that wait for the core-clock bound of the job queue. Outside
-``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task before
-its helper invariants were written, without finishing. For fifo_order,
-deeper bounded runs towards a pointer wrap were tried and stopped: smtbmc
-with bitwuzla at depth 90 had reached step 37 after 7 minutes, and abc bmc3
-at depth 100 step 30 after 7 minutes.
+``make formal`` therefore fails today, on the FIFO induction that does not
+close, the FIFO fault with free clocks and the two tasks that wait for the
+core-clock bound of the job queue. Outside ``make formal``, abc pdr ran 25
+minutes on the meas_epoch trk task before its helper invariants were
+written, without finishing.
 
 Planted faults
 --------------
@@ -376,6 +394,8 @@ fsva_fifo_rd_fast        gnl_async_fifo            Words in order within the seg
 fsva_fifo_wr_fast        gnl_async_fifo            The same with the write clock faster than the
                                                    read clock (7 ns and 10.3 ns), so the FIFO
                                                    fills (17,846 pops, 11,472 words dropped)
+fsva_fifo_stale_ack      gnl_async_fifo            The free-clock trace of fifo_order, edge by
+                                                   edge: pops never outnumber accepted words
 fsva_jobq_end            gnl_time_jobq             Record only for a held entry, record ends the
                                                    entry, entry ends only with its record,
                                                    100-cycle bound with samples running
@@ -395,8 +415,8 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
 =======================  ========================  ================================================
 
 fsva_jobq_core_ms does not build until gnl_time_jobq has CORE_MS_CYCLES and
-acq_status_e has ACQ_ABORT_TIMEOUT. fsva_meas_refused_epoch fails (see
-Weaknesses). Every other test passes.
+acq_status_e has ACQ_ABORT_TIMEOUT. fsva_meas_refused_epoch and
+fsva_fifo_stale_ack fail (see Weaknesses). Every other test passes.
 
 Weaknesses
 ----------
@@ -409,6 +429,15 @@ Refused epoch pair
   assumes it away, and fsva_meas_refused_epoch shows it: 107 epochs complete
   before the refused pair and none after it. The specification does not say
   what a refused epoch pair does to its epoch.
+
+Stale acknowledge in the FIFO handshake
+  WR_REQ leaves on rd_ack high without first seeing it low, so after a read
+  reset in RD_ACK, or a write reset while the read side is still in RD_ACK,
+  a stale acknowledge can close the request within three write edges. If
+  the read clock makes no edge in that time, the read side misses the
+  request and reads entries that were never written (fifo_order, free task,
+  and fsva_fifo_stale_ack). It needs the read clock to stall while the write
+  clock runs, which gnl_fe does not do while the core clock runs.
 
 Time bound of the job queue
   A job that waits for a confirmation or serves a penalty ends only through

@@ -7,12 +7,11 @@ build=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-3}
 
-# folder, sby file, task and an optional time limit of each proof. The
-# unbounded FIFO proof is known to run out of time, so it gets a shorter
-# limit to keep the whole run within about ten minutes.
+# folder, sby file, task and an optional time limit of each proof
 proofs=(
-  "fifo_order fifo_order prove 300"
+  "fifo_order fifo_order prove"
   "fifo_order fifo_order bmc"
+  "fifo_order fifo_order free"
   "trk_sched trk_sched prove"
   "trk_sched trk_sched bound"
   "trk_sched trk_sched cover"

@@ -1,24 +1,32 @@
 [tasks]
-prove
-bmc
+prove rd
+bmc rd
+free
 
 [options]
 prove: mode prove
+prove: depth 8
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 24
+free: mode bmc
+free: depth 20
 multiclock on
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -G WIDTH=1 gnl_sync_bit.sv gnl_async_fifo.sv --top gnl_async_fifo
-expose gnl_async_fifo/rd_state_r gnl_async_fifo/rd_wr_req_sync
-read_verilog -formal -sv gnl_fifo_order_check.sv
+prove: read_slang -DSYNTHESIS -DREAD_FAST -DHELPERS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+bmc: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+proc
+dffunmap
+techmap -map clock_tick.v
+select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre t:$dlatch t:$adlatch t:$dlatchsr
 prep -top gnl_fifo_order_check
 
 [files]
 ../../rtl/lib/gnl_sync_bit.sv
 ../../rtl/lib/gnl_async_fifo.sv
 gnl_fifo_order_check.sv
+clock_tick.v
