@@ -299,19 +299,27 @@ The fault needs the read clock to stall for three write edges. gnl_fe writes
 at the 40.92 MHz sample clock and reads at the 491.04 MHz core clock, so the
 prove and bmc tasks assume READ_FAST: a read edge comes after every write
 edge and before or with the next one. The ratio between the clocks is free
-otherwise. Under this assumption the bounded check passes to 24 steps, which
-is 12 or more write edges. That reaches a full handshake and a few accepted
-words, but neither a full FIFO nor a pointer wrap, so it is not a proof.
+otherwise. Under this assumption the bounded check passes to 24 steps, at
+most 24 edges of either clock. That reaches a full handshake and a few
+accepted words, but neither a full FIFO nor a pointer wrap, which need about
+26 and 42 steps, so it is not a proof.
 
 The prove task runs k-induction (depth 8) with helper invariants h_* and
 does not close yet. The helpers tie the harness counts to the RTL pointers,
-give each side's synchronizer chain a ghost copy of the other side's segment
-number, state, tag flags and sample validity, and bound what each side may
-read or overwrite. The open cases mix the time order of the two chains: the
-write side's samples of the read state and the read side's samples of the
-write state must agree on which handshake came first, and the helpers do not
-say so yet. Until they do, the FIFO property is not proved, and the
-unbounded task reports UNKNOWN, which fails.
+give each synchronizer chain a ghost copy of what the other side was doing
+when each stage was sampled (segment number, state, tag flags, validity),
+record read resets since each write-side sample, and bound what each side
+may read or overwrite. The open cases mix the time order of the two chains:
+the write side's samples of the read state and the read side's samples of
+the write state must agree on which handshake step came first, and the
+helpers do not say so yet. A bounded run of the helpers themselves (22
+steps) showed that even with READ_FAST the write side can enter WR_RUN on
+the acknowledge drop of a read reset in RD_ACK (the first half of the fault
+above). In WR_RUN its view then need not hold any sample of a read run, and
+the read side may still run an older segment, so those two helpers were
+dropped. The remaining helpers pass that bounded run. Until they close, the
+FIFO property is not proved, and the prove task reports UNKNOWN, which
+fails.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge

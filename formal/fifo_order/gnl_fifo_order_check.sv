@@ -209,10 +209,10 @@ module gnl_fifo_order_check (
   // Write segments, counted at every pointer clear
   logic [SW-1:0] wr_segment = '0;
   logic [SW-1:0] first_segment = '0;
-  logic       first_alive = 1'b0;
+  logic          first_alive = 1'b0;
   logic [SW-1:0] second_segment = '0;
-  logic       second_alive = 1'b0;
-  logic       wr_clear;
+  logic          second_alive = 1'b0;
+  logic          wr_clear;
 
   assign wr_clear = !i_wr_rst_n || (u_fifo.wr_state_r == WR_RUN && u_fifo.wr_rd_req_sync);
 
@@ -239,6 +239,7 @@ module gnl_fifo_order_check (
   logic [2:0][SW-1:0] rd_view_segment = '0;
   logic [2:0]         rd_view_valid = '0;
   logic [2:0]         rd_view_first = '0;
+  logic [2:0]         rd_view_write_run = '0;
   logic [2:0]         rd_view_second = '0;
   logic [SW-1:0]      rd_segment = '0;
   logic               rd_running;
@@ -261,6 +262,7 @@ module gnl_fifo_order_check (
       rd_view_valid   <= {rd_view_valid[1:0], 1'b1};
       rd_view_segment <= {rd_view_segment[1:0], wr_segment};
       rd_view_first   <= {rd_view_first[1:0], first_taken};
+      rd_view_write_run <= {rd_view_write_run[1:0], u_fifo.wr_state_r == WR_RUN};
       rd_view_second  <= {rd_view_second[1:0], second_taken};
       if (u_fifo.rd_state_r == RD_ACK && !rd_view_req[1]) rd_segment <= rd_view_segment[1];
     end
@@ -394,7 +396,6 @@ module gnl_fifo_order_check (
         if (!rd_view_req[1]) h_run_view_1 : assert (rd_view_segment[1] == rd_segment);
         h_run_lag : assert (SW'(wr_segment - rd_segment) <= SW'(3));
         if (rd_segment == wr_segment) h_run_released : assert (u_fifo.wr_state_r != WR_REQ);
-        if (rd_segment != wr_segment) h_run_old : assert (u_fifo.wr_state_r != WR_RUN);
         h_run_limit : assert (held <= PW'(DEPTH));
         h_run_seen : assert (PW'(to_bin(rd_view_gray[2]) - rd_bin) <= held);
         h_memory : assert (memory_ok);
@@ -402,7 +403,6 @@ module gnl_fifo_order_check (
       if (u_fifo.rd_state_r == RD_ACK) h_ack_view : assert (rd_view_valid[1:0] == 2'b11);
 
       // Write view: samples taken while the read side ran this segment
-      if (u_fifo.wr_state_r == WR_RUN && !u_fifo.wr_rd_req_sync) h_wr_view : assert (wr_view_ok[2:1] == 2'b11);
       if (!wr_view_valid[0]) h_wr_view_0_clear : assert (wr_view_gray[0] == '0);
       if (!wr_view_valid[1]) h_wr_view_1_clear : assert (wr_view_gray[1] == '0);
       if (!wr_view_valid[2]) h_wr_view_2_clear : assert (wr_view_gray[2] == '0);
@@ -426,8 +426,8 @@ module gnl_fifo_order_check (
       end
       h_wr_view_state : assert (wr_view_state[0] != 2'd3 && wr_view_state[1] != 2'd3 && wr_view_state[2] != 2'd3);
       if (wr_view_valid[0] && wr_view_running[0]) h_wr_view_seg_0 : assert (SW'(wr_segment - wr_view_segment[0]) <= SW'(3));
-      if (wr_view_valid[1] && wr_view_running[1]) h_wr_view_seg_1 : assert (SW'(wr_segment - wr_view_segment[1]) <= SW'(3));
-      if (wr_view_valid[2] && wr_view_running[2]) h_wr_view_seg_2 : assert (SW'(wr_segment - wr_view_segment[2]) <= SW'(3));
+      if (wr_view_valid[1] && wr_view_running[1]) h_wr_view_seg_1 : assert (SW'(wr_segment - wr_view_segment[1]) <= SW'(4));
+      if (wr_view_valid[2] && wr_view_running[2]) h_wr_view_seg_2 : assert (SW'(wr_segment - wr_view_segment[2]) <= SW'(5));
       if (u_fifo.wr_state_r == WR_REQ) h_wr_view_req_state : assert (wr_view_ok == '0);
       h_wr_view_valid : assert (wr_view_valid == 3'b000 || wr_view_valid == 3'b001 || wr_view_valid == 3'b011 || wr_view_valid == 3'b111);
       if (wr_view_ok[2] && wr_view_ok[1] && u_fifo.wr_state_r == WR_RUN)
@@ -446,6 +446,8 @@ module gnl_fifo_order_check (
       if (first_current) h_first_current : assert (first_taken && first_alive && first_segment == wr_segment
                                                    && u_fifo.wr_state_r == WR_RUN);
       if (first_alive && first_segment == wr_segment) h_first_in_segment : assert (first_current);
+      if (second_alive && second_segment == wr_segment) h_second_in_segment : assert (u_fifo.wr_state_r == WR_RUN);
+      if (first_current && !first_popped) h_first_room : assert (after_first < PW'(DEPTH));
       if (first_current && after_first < PW'(DEPTH)) h_after_first : assert (wr_bin == first_index + after_first + 1'b1);
       if (second_alive) h_second_alive : assert (first_taken && (!first_alive
                                                  || SW'(second_segment - first_segment) <= SW'(wr_segment - first_segment)));
@@ -472,6 +474,8 @@ module gnl_fifo_order_check (
       if (started && wr_view_ok[stage] && u_fifo.wr_state_r == WR_RUN) begin
         h_wr_view_room : assert (PW'(wr_bin - to_bin(wr_view_gray[stage])) <= PW'(DEPTH));
         if (same_segment) h_wr_view_rd : assert (PW'(rd_bin - to_bin(wr_view_gray[stage])) <= PW'(wr_bin - to_bin(wr_view_gray[stage])));
+        if (first_current && !first_popped)
+          h_wr_view_before_first : assert (PW'(first_index - to_bin(wr_view_gray[stage])) < PW'(wr_bin - to_bin(wr_view_gray[stage])));
         if (first_current && first_popped_view[stage] && after_first < PW'(DEPTH))
           h_wr_view_first : assert (PW'(to_bin(wr_view_gray[stage]) - first_index - 1'b1) <= after_first);
       end
@@ -498,11 +502,37 @@ module gnl_fifo_order_check (
     always_comb begin
       if (started && rd_view_valid[stage] && first_taken && first_alive && rd_view_segment[stage] == first_segment) begin
         if (!rd_view_first[stage]) h_first_later : assert (PW'(first_index - sample) < PW'(first_limit - sample));
+        if (rd_view_first[stage]) h_first_run : assert (rd_view_write_run[stage]);
         if (rd_view_first[stage] && !first_popped && first_here) h_first_earlier : assert (PW'(sample - first_index - 1'b1) < PW'(DEPTH));
       end
       if (started && rd_view_valid[stage] && second_taken && second_alive && rd_view_segment[stage] == second_segment) begin
         if (!rd_view_second[stage]) h_second_later : assert (PW'(second_index - sample) < PW'(second_limit - sample));
+        if (rd_view_second[stage]) h_second_run : assert (rd_view_write_run[stage]);
         if (rd_view_second[stage] && !second_popped && second_here) h_second_earlier : assert (PW'(sample - second_index - 1'b1) < PW'(DEPTH));
+      end
+    end
+  end
+
+  // Read resets since each write side sample. Both sides write these flops,
+  // so they load at every edge of either clock.
+  logic       any_edge;
+  logic [2:0] rd_reset_since = '0;
+
+  assign any_edge = i_wr_clk || i_rd_clk;
+
+  always_ff @(posedge any_edge) begin
+    if (wr_tick) rd_reset_since <= {rd_reset_since[1:0], 1'b0} | {3{rd_tick && !i_rd_rst_n}};
+    else if (rd_tick && !i_rd_rst_n) rd_reset_since <= '1;
+  end
+
+  for (genvar stage = 0; stage < 3; stage++) begin : g_reset_check
+    always_comb begin
+      if (started && u_fifo.wr_state_r == WR_RUN && wr_view_ok[stage]) begin
+        if (!rd_reset_since[stage]) h_no_reset_run : assert (same_segment);
+        if (rd_reset_since[stage]) h_reset_view : assert (
+            (!rd_view_valid[0] || rd_view_segment[0] != wr_segment || !rd_view_req[0])
+            && (!rd_view_valid[1] || rd_view_segment[1] != wr_segment || !rd_view_req[1])
+            && (!rd_view_valid[2] || rd_view_segment[2] != wr_segment || !rd_view_req[2]));
       end
     end
   end
