@@ -335,14 +335,14 @@ The whole run took 6 minutes 36 seconds of wall-clock time and 6 minutes of
 processor time. It has not been timed on an idle 4-core machine. The time
 column is wall-clock time, the processor time of the engines in brackets.
 The fifo_order rows come from a later run of its three tasks alone
-(``formal/run.sh fifo_order``, two at a time), wall-clock time only.
+(``formal/run.sh fifo_order``, three at a time), wall-clock time only.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 3 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 91 s
-fifo_order   free          WIDTH 2, 16 words       smtbmc yices     20 steps    fail at step 18, 8 s
+fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 4 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 132 s
+fifo_order   free          WIDTH 2, 16 words       smtbmc yices     20 steps    fail at step 18, 9 s
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 70 s (31 s)
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 106 s (53 s)
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 28 s (14 s)
