@@ -59,9 +59,9 @@ cycle slip when its carrier error moves half a cycle from its start at any
 epoch of the 800 ms, so a slip while settling also counts. The RMS code
 error pools the 300 measured epochs of every run (3,600 in all).
 
-The textbook jitter is the noncoherent early-minus-late power DLL jitter for a
-wide front end, from Understanding GPS: Principles and Applications (second
-edition), section 5.6.3, equation 5.23:
+The textbook jitter is the usual noncoherent early-minus-late power DLL
+jitter for a wide front end, as given in the code tracking chapter of
+Understanding GPS: Principles and Applications:
 
 .. math::
 
