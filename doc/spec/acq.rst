@@ -225,7 +225,9 @@ Partials held in the RAM are abandoned. After an abort the unit accepts a new
 pass at once.
 
 A core reset has the same effect as an abort. ``o_pass_ready`` stays low during
-reset and for one cycle after it.
+reset and for one cycle after it. The snapshot RAM and the code buffer keep
+their contents over a reset, since RAMs are never cleared, but a snapshot is
+only used again after job control has checked that it is valid.
 
 Build limits
 ------------

@@ -9,7 +9,9 @@ own level loop.
 
 gnl_dec has no SC input. Each band counts its own input strobes from zero after
 a core reset, and because no sample is dropped between gnl_fe and gnl_dec, the
-count of a sample is its SC. Every output is phase-locked to that count.
+count of a sample is its SC. Every output is phase-locked to that count. A
+core reset drops everything in flight, including a pair or an acquisition
+sample whose last input arrived just before the reset and had not yet left.
 
 Ports
 -----
