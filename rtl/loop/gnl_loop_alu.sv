@@ -79,9 +79,9 @@ module gnl_loop_alu
     range_lo = '0;
     range_hi = '0;
     case (op_r)
-      U_ADD: begin
+      U_ADD, U_ADDW: begin
         add_y = b_r;
-        kind  = K_SUM;
+        kind  = (op_r == U_ADDW) ? K_SUM_WRAP : K_SUM;
       end
       U_ADDI: begin
         add_y = imm_ext;

@@ -31,6 +31,7 @@ package gnl_loop_pkg;
     U_ADD,
     U_SUB,
     U_SUBW,
+    U_ADDW,
     U_ADDI,
     U_SRA,
     U_SRAV,

@@ -204,7 +204,9 @@ module gnl_loop_ucode
       10'd146: o_uop = op(U_ADD, R_SHIFT, R_SHIFT, R_SHIFT2, 0);
       10'd147: o_uop = op(U_LI, R_ONE, R_ZERO, R_ZERO, 1);
       10'd148: o_uop = op(U_SLLV, R_ONE, R_ONE, R_SHIFT, 0);
-      10'd149: o_uop = op(U_ADD, R_HIST, R_HIST, R_ONE, 0);
+      // Counters of bins 7, 15 and 23 reach the sign bit at 32, so the packed
+      // word must take a wrapping add. A saturating one would clamp it.
+      10'd149: o_uop = op(U_ADDW, R_HIST, R_HIST, R_ONE, 0);
       10'd150: o_uop = op(U_STX, R_ZERO, R_HIST, R_WORD, W_HIST);
       10'd151: o_uop = op(U_SRAV, R_COUNT, R_HIST, R_SHIFT, 0);
       10'd152: o_uop = op(U_ANDI, R_COUNT, R_COUNT, R_ZERO, 63);
