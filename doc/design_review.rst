@@ -371,7 +371,8 @@ Code review of the RTL
      - L1 bit sync is never declared when the data edge falls on histogram bin
        7 or 15, whose counters reach the sign bit of their state word.
      - high
-     - BITSYNC_FIX
+     - The histogram step used the saturating add, which clamped the word at
+       the sign bit. It now uses a wrapping add.
      - ``loop_bitsync``, ``loop_halfslip``
    * - C24
      - At 35 dB-Hz a channel handed off 30 Hz off is pulled in by the PLL

@@ -196,15 +196,14 @@ model's own outputs.
      - fail
    * - loop_halfslip (``make test-loop_halfslip``)
      - A half-cycle slip at mid-bit after bit sync is counted once
-     - no bit sync, so the records differ from the model from the first
-       block end after the model's bit sync
+     - 0 before, 1 after, bit for bit with the model
      - 0 before, 1 after
-     - fail
+     - pass
    * - loop_bitsync (``make test-loop_bitsync``)
      - L1 bit sync with the data edge on bins 7, 15, 3 and 19
-     - no bit sync with the edge on bins 7 and 15
+     - bit sync on the right edge on all four, bit for bit with the model
      - bit sync on the right edge on all four
-     - fail
+     - pass
    * - loop_sidelobe (``make test-loop_sidelobe``)
      - Replicas held 0.5, -0.5 and 0.75 chip off the peak set the sidelobe
        flag, 0.25 chip does not
