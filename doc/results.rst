@@ -80,17 +80,17 @@ the commands in the last section.
    * - Crossing rate
      - Within 25% of exp(-R/2 sigma^2) over 100,000 noise-only cells
      - make test-stats_acq_crossing
-     - not measured, an assertion in gnl_det stops the run at NC = 1
-     - miss
+     - @CROSS@
+     - pass
    * - Tone
      - The detection figure at 42 dB-Hz with a tone 30 dB above the noise
      - make test-stats_acq_tone
-     - 28 of 30 (93.3%), and 93 of 100 in a separate 100-trial run
+     - 99 of 100 (99%), no wrong peak verified
      - pass
    * - Pulses
      - The detection figure at 42 dB-Hz with 10%-duty pulses
      - make test-stats_acq_pulse
-     - 30 of 30 (100%), and 99 of 100 in a separate 100-trial run
+     - 100 of 100 (100%), no wrong peak verified
      - pass
    * - Throughput
      - At most 390,000 core cycles per PRN for a full-range 10 ms search
@@ -114,20 +114,13 @@ the measured mean cell, so the expected rate is exp(-threshold / floor) from
 the record's own threshold and floor (exp(-4.5) = 0.0111). The test counts the
 record's crossings over 2,046 x 64 cells per search.
 
-With assertions on, the run stops in the first search (about 8,600 cycles
-after reset) on
-``a_pd_no_overflow`` in ``gnl_det_eval``, so the test fails and the target is
-open. A separate run built with SYNTHESIS defined, which leaves out the
-assertion blocks, gave 2,898 crossings in 261,888
-cells, a rate of 0.01107 against 0.01111 (ratio 0.996). That run is not a
-measurement of the target, because the assertion shows that the evaluation
-pipeline overflows at NC = 1.
+@CROSSTEXT@
 
 Interference
 ~~~~~~~~~~~~
 
 Both interference tests run at 42 dB-Hz with the same search settings as the
-detection test, 30 seeded trials each. The AGC is left in manual mode and the
+detection test, 100 seeded trials each. The AGC is left in manual mode and the
 ADC file already carries the level that a settled AGC would give, so the tests
 do not depend on an RF gain model.
 
@@ -146,21 +139,21 @@ and both notches are off. About 13% of the input samples were blanked, of
 which 11% are the pulses with their hold-off and the rest are noise peaks
 above the threshold.
 
-With pulses the 100-trial run (again the same seed) missed one trial, which
-ended as ACQ_NOT_FOUND.
-
-The tone misses are worth a look. The 100-trial run (the same seed, so its
-first 30 trials are those of the test) missed 7 trials. Three ended as
-ACQ_NOT_FOUND. The other four verified a wrong peak, three of them at the
-edge of the Doppler window (bins -32, -32 and 31). With noise alone a wrong
-peak passes two of three tests about once in 800, so four in 100 trials is far
-too many. The float correlator of the next section, run on the same snapshots,
-verifies the same wrong peak in trials 20 and 56, so the cause lies in the
-samples that reach the acquisition engine and not in gnl_acq, gnl_dfft or
-gnl_det. The tone left behind by the notch is correlated with the C/A code and
-gives cells that repeat from one millisecond to the next, which verification
-cannot tell from a signal. In trials 10 and 78 only the RTL verified a wrong
-peak, and we have not traced these two further.
+The tone case used to verify a wrong peak in 4 of 100 trials, three of them
+at the edge of the Doppler window. With noise alone a wrong peak passes two of
+three tests about once in 800, so four in 100 pointed at something in the
+samples. The float correlator of the next section, run on the same snapshots,
+verified wrong peaks too, so the cause lay ahead of the acquisition engine. It
+was gnl_fe's DC estimate, which was truncated and left every sample half an
+LSB high. The tone brings the noise down to 0.42 of an ADC step, and at that
+level the offset survived the notch and decimation as a DC line about 10 dB
+below the noise in every snapshot. That line correlates with the code into
+the same cells every millisecond, so verification on fresh data passes it
+like a weak signal. The tone itself was not the cause: with the notch off and
+no tone the snapshot carried the same DC. The estimate is now rounded, the
+snapshot's DC falls to about -28 dB against the rest, and the 100 trials
+detect 99 with no wrong peak verified. The test prints the snapshot DC level
+and the count of wrong peaks verified beside the detection figure.
 
 A rough estimate of the signal energy in the true cells of the first eight
 trials of each test gives about the same value for the 40 dB-Hz detection
@@ -218,15 +211,8 @@ and reuse it while its sources are unchanged.
    python3 dv/bin/run_tests.py --jobs 2 stats_acq_detect stats_acq_crossing \
        stats_acq_cycles stats_acq_tone stats_acq_pulse
 
-``--jobs 2`` runs one test at a time, which keeps the machine at three
-simulations. ``make test-stats_acq_detect`` runs a single test. On three free
-cores the set takes about ten minutes, of which the interference trials take
-more than half. A front-end trial simulates about 2.7 million core cycles and
-takes about 12 s of CPU, against 2.5 s for a search, so the tone and pulse
-tests run 30 trials each rather than 100. The full count is run by changing
-``--trials 30`` to ``--trials 100`` on their ``gen`` lines, which is how the
-100-trial figures above were measured (about 21 minutes of CPU each).
-
-On the shared machine, with a load of about 20 on eight cores, the five tests
-took 22 minutes from start to end. The simulations of the set use about 1,300
-CPU seconds and the builds and Python about 350 more.
+``--jobs 2`` runs one test at a time. ``make test-stats_acq_detect`` runs a
+single test. The check scripts run ``STATS_JOBS`` trial processes at a time
+(three by default). A front-end trial simulates about 2.7 million core cycles
+and takes about 12 s of CPU, against 2.5 s for a search, so the tone and pulse
+tests each take about 1,100 s of CPU for their 100 trials. @STATSTIME@

@@ -74,47 +74,59 @@ channels, `EN_L5 = 1`, `EN_MPMON = 1`). The L1-only part sets `EN_L5 = 0` and
 
 ## Running
 
-The tests need Verilator 5, slang, Python 3 with NumPy and SciPy, and the
-synthesis tool for `make elab`. `.ci/run` installs the Python packages and runs
-the CI set.
+The tests need Verilator 5, slang, Python 3 with NumPy and SciPy, SymbiYosys
+for `make formal`, and the synthesis tool for `make elab`. `.ci/run` installs
+the Python packages and runs the CI set.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | Every unit and top-level test (`python3 dv/bin/run_tests.py`) |
+| `make test` | Every unit and top-level test and the statistical and tracking trials (`python3 dv/bin/run_tests.py`). Tests outside the trials run with coverage counters |
+| `make test-NAME` | One test, by its name in a `tests.txt` |
 | `make elab` | Structural check of both builds for latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of the tests |
-| `make formal` | The SymbiYosys proofs |
+| `make coverage` | Line, branch and cover-point coverage of the last `make test` (it runs `make test` first if there is none) |
+| `make formal` | The SymbiYosys proofs at 4 lanes, 3 channels and 31-chip codes |
 | `make mutants` | The mutant table against its tests |
+| `make test-sim2` | The unit and top-level testbenches in the second simulator, four-state |
 | `make synth` | Full-size synthesis at the ASAP7 slow corner |
-| `make pnr` | Layout of the reduced build (32 lanes, 8 channels) |
+| `make pnr` | Layout of the reduced build (32 lanes, 6 L1 and 2 L5 channels), unit by unit |
 
-The test command for CI is `make test`; `.ci/run` runs it with lint, elab and
-the mutants and prints a closing line of passes and failures.
+The test command is `make test`. `.ci/run` runs `make lint`, `make elab`,
+`make test`, `make coverage`, `make formal` and `make mutants` and prints a
+closing line of passes and failures.
 
 ## Measured results
 
 Each figure names the make target and test that measured it. The details are
-in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst` and
-`doc/formal.rst`.
+in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
+`doc/formal.rst` and `doc/verification.rst`.
 
 | Target | Requirement | Measured | Make target (test) |
 |---|---|---|---|
-| Detection at 40 dB-Hz, 1 ms coherent, 10 ms NC, ±10 kHz | at least 90% of 100 trials | 100 of 100 | `make test` (`stats_acq_detect`) |
-| Per-cell crossing rate on noise, NC = 1, 261,888 cells | within 25% of exp(-R/2σ²) | 0.01107 against 0.01111 (ratio 0.996) | `make test` (`stats_acq_crossing`) |
-| Detection at 42 dB-Hz with a tone 30 dB above the noise | at least 90% | 28 of 30 in the test (93 of 100 in one longer run) | `make test` (`stats_acq_tone`) |
-| Detection at 42 dB-Hz with 10%-duty pulses | at least 90% | 30 of 30 in the test (99 of 100 in one longer run) | `make test` (`stats_acq_pulse`) |
-| Core cycles per PRN, full-range 10 ms search, 128 lanes | at most 390,000 | 353,952 (one peak verified), 375,760 (absent PRN, two peaks) | `make test` (`acqh_l128_full`, `stats_acq_cycles`) |
-| Tracking at 30 dB-Hz, 20 Hz/s ramp, 12 pooled runs of 300 ms | no slip, RMS code error at most 0.05 chip and 1.5 times textbook | 0 slips in 12 runs, RMS code error 0.0075 chip, 0.19 times textbook | `make test` (`track_30dbhz`) |
-| Loop engine cycles per update | 6,800 available | 574 worst, 374 mean | `make test` (`loop_track`) |
-| Tracking datapath at full load (48 L1 + 24 L5) | no overrun | no overrun, 228 dumps bit-exact | `make test` (`trk_full_load`) |
-| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 338,316 cells, +1 ps; L1-only 316,947 cells, +48 ps | `make synth` |
-| Layout at 32 lanes and 8 channels, unit by unit | routed, no DRC, slack at both corners, equivalent | eight of nine units met all four; gnl_trk has 419 router DRC violations | `make pnr` |
+| Detection at 40 dB-Hz, 1 ms coherent, 10 ms NC, ±10 kHz | at least 90% of 100 trials | @DETECT@ | `make test` (`stats_acq_detect`) |
+| Per-cell crossing rate on noise, NC = 1, 261,888 cells | within 25% of exp(-R/2σ²) | @CROSS@ | `make test` (`stats_acq_crossing`) |
+| Detection at 42 dB-Hz with a tone 30 dB above the noise, 100 trials | at least 90% | @TONE@ | `make test` (`stats_acq_tone`) |
+| Detection at 42 dB-Hz with 10%-duty pulses, 100 trials | at least 90% | @PULSE@ | `make test` (`stats_acq_pulse`) |
+| Core cycles per PRN, full-range 10 ms search, 128 lanes | at most 390,000 | @CYCLES@ | `make test` (`stats_acq_cycles`) |
+| Tracking at 30 dB-Hz, 20 Hz/s ramp, 12 runs of 300 ms after 500 ms of settling, FLL-assisted default | no slip, RMS code error at most 0.05 chip and 1.5 times textbook | @TRACK@ | `make test` (`track_30dbhz_fll`, `track_30dbhz`) |
+| DLL noise bandwidth, programmed 1.006 Hz | within 25% | 1.088, 1.155 and 1.029 Hz at 30, 35 and 45 dB-Hz | `make test` (`loop_bn_30`, `loop_bn_35`, `loop_bn_45`) |
+| Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
+| Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
+| Line and branch coverage, default build | 90% each | @COV@ | `make coverage` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes | all five | @FORMAL@ | `make formal` |
+| Mutants | every one caught, at most two waived | @MUT@ | `make mutants` |
+| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 342,261 cells +59 ps, L1-only 317,921 cells +17 ps | `make synth` |
+| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | nine of ten units meet all four; gnl_time misses setup by 30 ps and hold by 124 ps | `make pnr`, `make pnr-table` |
+| Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
+| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass | `make gates-reset`, `make gates-acq` |
 
-The layout build is over 40,000 cells, so `make pnr` lays out each unit on its
-own from one configuration (`syn/pnr/config.mk`, `syn/pnr/units.mk`) and the
-unit constraints (`syn/gnl_unit.sdc`, `syn/gnl_fe.sdc`). gnl_time has not been
-laid out yet. The tools behind each target are listed in `tools/README.rst`.
+The synthesis, layout, equivalence and gate-level figures were measured before
+the last RTL changes listed in `doc/implementation.rst` and have not been
+rerun on them. The layout build is over 40,000 cells, so `make pnr` lays out
+each unit on its own from one configuration (`syn/pnr/config.mk`,
+`syn/pnr/units.mk`) and the unit constraints (`syn/gnl_unit.sdc`,
+`syn/gnl_fe.sdc`). The tools behind each target are listed in
+`tools/README.rst`.
 
 ## Known issues
 
@@ -125,23 +137,23 @@ found by a probe or by reasoning.
 
 | Item | Reason |
 |---|---|
-| `track_30dbhz_fll` fails | With the 5 Hz FLL assist on at the example gains, every 30 dB-Hz run slips within 100 ms, in the RTL and in the floating-point model. Nothing turns the assist off once the PLL has locked. |
-| gnl_trk layout | After two attempts the router leaves 419 DRC violations between signal wires and the power pins of gnl_trk's register-file macros (best figure, 10 um halo). Its setup and hold slack after global routing were +134 ps and +10 ps. gnl_time has not been laid out. |
-| Formal proofs | Only the job-queue proof passes unbounded. The FIFO proof passes bounded at 40 solver steps and times out unbounded. The scheduler proof times out, the NCO proof reports a failure whose trace the tools cannot replay, and the epoch-latch proof is not written. The same properties pass as concurrent assertions in simulation (`fsva_*`). |
-| Top-level tracking | No top-level test yet runs a tracking channel end to end and compares its dumps and updates with the model. Tracking is checked bit for bit at unit level and against the targets in the tracking harness. |
-| Coverage | `make coverage` exists but has not been run to completion, so no line or branch figure is claimed. |
-| Second simulator | Some testbenches log values before reset and some wrapper assertions see unknown values in a four-state run, so `make test-sim2` does not pass everywhere yet. |
-| CI time | A full CI run takes far longer than the ten-minute aim, mostly the statistics and tracking trials and the top-level builds. |
-| Gate level | The synthesized netlist has not been simulated, the start from unknown values has not been checked on it, and the full-size netlists have not been proved equal to the RTL. |
-| Saturated dwell | No test drives an NC cell into saturation, so the record's saturated flag is untested. |
-| Tone margin | With a tone 30 dB above the noise, 4 of 7 misses in a 100-trial run were wrong peaks that passed verification, likely tone residue after the notch. The target passes with 3 points of margin. |
-| Notch area | Each notch has about 28 multipliers and nothing is time-shared, about 112 in both bands. |
+| Carrier slips at 30 dB-Hz | The floating-point model of the loop slips in about 3 of 10,000 runs of 300 ms at 30 dB-Hz and 20 Hz/s (15 in 50,000). The 12 RTL runs of `track_30dbhz_fll` show none, so "no cycle slip over 300 ms" holds to that rate and not absolutely. |
+| FLL assist at low C/N0 | The assist acts only above about 38 dB-Hz, where a 1 ms frequency discriminator is more than noise. Below that a hand-off relies on the PLL, which pulls in about 10 Hz. At 35 dB-Hz a channel started 30 Hz off is pulled in but loses lock again after its first lock (`loop_fll_pullin` fails; the model agrees). |
+| Third PLL integrator | It is held only while the FLL assist acts, so a weak channel that loses its signal integrates noise into its frequency. No test covers it. |
+| DLL pull-in | The discriminator is normalized by the prompt power at the current error, so far from the peak the gain grows. From 0.3 chip at 45 dB-Hz the error after 100 ms is 0.15 chip against 0.20 for a first-order loop at 1.006 Hz (`track_dll_pullin` fails; the model agrees). At the tracking point the bandwidth is as programmed (`loop_bn_*`). |
+| Loop normalization | The loops assume the requantizer's nominal noise level (7.87% of values in the outer levels). Blanking, or a level loop away from its target, changes the loop gains. |
+| L5 loop gains | The register defaults are L1 gains, so the host must write L5 gains before it starts or seeds an L5 channel. |
+| Seeded L5 start | The seed arithmetic is checked to 2e-5 L5 chip against a float reference (`loop_seed_l5`), but no test runs a seeded L5 channel through gnl_trk on L5 samples. |
+| FIFO reset handshake | The write side of gnl_async_fifo leaves its request on an acknowledge still high from an earlier handshake. If the read (core) clock makes no edge for three write edges across a write reset, the read side misses the reset and pops entries that were never written (`fsva_fifo_stale_ack` and the proof task `fifo_order_free` fail). gnl_fe never stalls the core clock while the sample clock runs, so it needs a stopped core clock to happen. This is a data-integrity fault and blocks a release. |
+| FIFO proof | The FIFO's induction does not close (`fifo_order_prove`, unknown at depth 8 after two attempts). The bounded check passes to 24 steps, which covers a full handshake but not a full FIFO or a pointer wrap. A full FIFO and pointer wraps are covered only in simulation (`fsva_fifo_*`, `lib_fifo_*`). |
+| AGC word synchronizer | After a destination reset gnl_sync_req_ack raises busy with no request pending, so a word offered in that cycle is refused and its interface assertion fires in the second simulator (`lib_req_ack_slow_to_fast` in `make test-sim2`). gnl_fe retries the word. A probe with 40 resets (`tb_sync_req_ack +src_period=9100 +dst_period=2300 +words=4000 +resets=40 +seed=2`) reported one word delivered twice, which has not been analysed. |
+| Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. Every other testbench passes there except the one above. `make test-sim2` is not part of CI. |
+| gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
+| gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 59 ps on the port-to-port path from `i_start` to `o_start_ready`. The whole design meets. |
+| Implementation figures | Synthesis, layout, equivalence and gate-level figures were measured before the last RTL changes (`doc/implementation.rst` lists them) and have not been rerun on them. No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only fakeregfile_64x64 model is not run by any test. `make gates-acq` takes about 95 minutes and is not in CI. |
+| Captures with samples stopped | The core-clock wait bound covers confirmation and penalty waits. A capture whose samples stop without a sample restart waits in gnl_det with no bound. |
+| Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
+| Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
-| Test counts in records | `tests_run` and `tests_passed` are 3-bit fields, so a dwell with more than seven tests wraps. |
-| Verification length | A test of more than 20 ms (`v_ms` above 20) cannot fit the snapshot and only trips an assertion. |
-| Job timers | Confirmation and penalty timers count samples, so if samples stop for good a waiting job has no time bound. |
-| L5 seeding | A seeded L5 start can be up to 0.25 L1 chip early, because a dump carries no code fraction. An L5 channel started by the host gets no bit sync. |
-| Code memory writes | Host writes wait in a four-entry buffer that can overflow while memory-coded channels are busy; an assertion fires but the write is not refused. |
-| Resets under traffic | gnl_dec, gnl_acq and gnl_code have no unit test of a reset in mid-traffic. |
-| RAM tiling | The wrapper maps small arrays to macros wastefully (a 512 x 40 corner-turn bank takes two 2,048 x 39 macros). The macro path has been synthesized but not simulated. |
-| Segment abort | A capture that aborts between the segments of a pass longer than 20 ms leaves a partly accumulated pass in the NC RAM (the job ends with an abort record); untested. |
+| Sample-path residues | After the DC fix the requantizer's own offset leaves a DC line about 26 dB below the noise (model figure). The notch centre is read to the top 16 bits of its word (624 Hz steps), so in some tone trials the tone left behind reaches 18 dB below the in-band noise. Neither cost a detection in the 100 tone trials. |
+| CI time | @CITIME@ |
