@@ -268,3 +268,7 @@ and all four points) with a NumPy model written from this page.
        pass in two, back to back, then a whole pass. Checks the first and
        last millisecond marks of every segment and 2,046 cycles per
        millisecond.
+   * - acq_l8_reset
+     - A core reset 50 beats into the second millisecond of a 3 ms pass, a
+       snapshot write and a pass offer in the cycle the reset ends, and the
+       next pass checked against the model.

@@ -250,3 +250,9 @@ full tracking load pattern (an L1 pair of 48 services every 240 cycles and an
 L5 pair of 24 every 48, served one per cycle), checks that every word is
 taken with a hold of at most 124 cycles, and reads all sixteen words back
 through the chip service.
+
+``code_reset`` resets the core 300 cycles into a stored-code load and, in the
+first cycle after it, writes a channel's configuration, requests chips
+without a restart on the same channel, writes the code memory and asks for
+the load again. Every chip and the reloaded buffer are checked against the
+model.

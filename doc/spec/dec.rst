@@ -213,3 +213,7 @@ done and abort rules and the parity of every byte.
        alignment and completes
    * - dec_freeze_l1only
      - EN_L5 = 0, frozen levels including a manual step of 0
+   * - dec_reset
+     - A sample restart with the next sample in the following cycle, then a
+       core reset while a capture writes, and a capture start with the first
+       sample after it

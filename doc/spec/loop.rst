@@ -794,6 +794,20 @@ floating-point expectations.
      - refusal before bit sync, then two seeds against the 115/154 Doppler and the start rule
    * - ``loop_reset``
      - three resets in mid-traffic, a dump offered in the first cycle after reset, tracking again afterwards
+   * - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45``
+     - DLL noise bandwidth at 30, 35 and 45 dB-Hz within 25% of the programmed value, from long runs on model-made dumps
+   * - ``loop_fll_pullin``
+     - four hand-offs at 35 dB-Hz started 30 Hz off lock and stay locked (fails, see Limits)
+   * - ``loop_halfslip``
+     - a half-cycle slip at mid-bit after bit sync is counted once
+   * - ``loop_bitsync``
+     - L1 bit sync with the data edge on bins 7, 15, 3 and 19
+   * - ``loop_sidelobe``
+     - replicas held 0.5 and 0.75 chip off the peak set the sidelobe flag and 0.25 chip does not
+   * - ``loop_seed_l5``
+     - seeded L5 starts on a noise-free signal within 0.02 L5 chip of the true phase
+   * - ``loop_l5_nh``
+     - a host-started L5 channel finds its NH phase and reports C/N0
 
 Limits
 ------
