@@ -169,7 +169,7 @@ phase. A source that wants to send continuously can tie ``i_src_valid`` to
    * - source alone
      - The word is delivered whole or not at all. The holding register has no reset, so it cannot change under the destination. After the reset the source stays busy until it has seen the acknowledge low, because the acknowledge synchronizer resets to one.
    * - destination alone
-     - ``o_dst_data`` clears. If the source has not yet seen the acknowledge, the destination takes the same word again after its reset.
+     - ``o_dst_data`` clears. If the source has not yet seen the acknowledge, the destination takes the same word again after its reset. The reset can also split one acknowledge into two, so ``o_src_busy`` can rise once with no request pending, and a word offered in that cycle is refused and must be offered again (gnl_fe does). This breaks the ``a_src_valid_not_busy`` check of ``lib_req_ack_slow_to_fast`` in the four-state simulator and is listed as a known issue.
 
 Asynchronous FIFO
 -----------------
