@@ -222,7 +222,8 @@ def main():
                 if not ok:
                     print(f"build failed: {key[0]} {key[2]}, see {build_dir(build_root, key) / 'build.log'}",
                           flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+    # A build compiles with two jobs, but a simulation runs on one core
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, t, build_root, args.define, counted(t), args.sim_cmd, builds)
                    for t in tests]
         for fut in concurrent.futures.as_completed(futures):
