@@ -101,6 +101,13 @@ def main():
     # Every test that ran must have left its database
     plain = {d.rstrip("/") for d in args.plain_dir}
     manifest = {t["name"]: t for t in run_tests.find_tests([], skip=plain)}
+    known_file = ROOT / "dv" / "known_failures.txt"
+    known = set()
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                known.add(words[0])
     default_dats, other_dats, missing = [], [], []
     for run_log in sorted(build.glob("*/run.log")):
         name = run_log.parent.name
@@ -108,7 +115,10 @@ def main():
             continue
         dat = run_log.parent / "coverage.dat"
         if not dat.exists():
-            missing.append(name)
+            if name in known:
+                print(f"coverage: {name} left out, a known failure that left no database")
+            else:
+                missing.append(name)
             continue
         flags = shlex.split(manifest[name].get("vflags", ""))
         (other_dats if any(f in flags for f in BUILD_PARAMS) else default_dats).append(dat)
