@@ -60,6 +60,7 @@ module gnl_tb_cover
   `GNL_COVER_REFUSE(SEED_CH)
   `GNL_COVER_REFUSE(BAD_CMD)
   `GNL_COVER_REFUSE(RING_CFG)
+  `GNL_COVER_REFUSE(VMS)
   `undef GNL_COVER_REFUSE
 
   // Each ring stopped by an error response, then re-armed
