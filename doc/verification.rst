@@ -361,9 +361,10 @@ and check included.
 Coverage
 --------
 
-``make coverage`` builds every testbench with Verilator's line, branch and
-user coverage and runs every test except the trials of ``dv/stats`` and
-``dv/track``. ``dv/bin/coverage_report.py`` then merges the databases and
+``make test`` builds every testbench outside ``dv/stats`` and ``dv/track``
+with Verilator's line, branch and user coverage, and ``make coverage`` reads
+the databases that the last ``make test`` left (it runs ``make test`` first if
+there are none). ``dv/bin/coverage_report.py`` merges the databases and
 prints the figures of each RTL file, the exclusions and the cover points. The
 figures are those of the shipped default build (EN_L5 = 1, EN_MPMON = 1).
 Lines and branches that exist only in the L1-only build are counted apart
@@ -381,12 +382,11 @@ points, while the few helper registers that assertions read (inside
 ``ifdef GNL_ASAP7_MACROS`` in the RAM wrappers are not compiled in
 simulation, so they are not counted.
 
-The verdicts of the coverage run stand for ``make test`` on the same tests,
-so CI runs every testbench once, instrumented, and the trials once more in
-``make test-trials`` without instrumentation. The trials run the acquisition,
+So CI builds and runs every testbench once. The trials run the acquisition,
 front-end and tracking RTL at full size for hundreds of trials, which would
-take several times as long with the counters on, so the figures below leave
-out whatever they alone reach.
+take several times as long with the counters on, so they run without them and
+the figures below leave out whatever they alone reach. A known failure that
+stops before it writes its database is left out and named in the report.
 
 Four tests were written for cover points that no other test reached, and
 ``dv/cover/tests.txt`` lists them. ``top_marks_pairs`` runs the sample path
@@ -400,36 +400,40 @@ burst of the measurement and correlation rings with an error, check that the
 ring stops, re-arm it and check that the next record lands in the failed
 slot.
 
-The figures below come from the coverage run of the 111 tests of ``dv/top``
-and ``dv/unit`` of the time, on the shared build machine, merged with a second
-instrumented run of the top-level and gnl_time tests and the four tests of
-``dv/cover`` after their testbenches gained the cover points. No exclusion
-was needed, and 170 branches that exist only in the L1-only build are left
-out.
+The figures below come from the ``make test`` and ``make coverage`` of one
+run of ``.ci/run`` on a fresh clone, over 132 tests of the default build and
+21 of other builds. No exclusion was needed.
 
 =====================  ===================  =========================
 Figure                 Measured             Target
 =====================  ===================  =========================
-Line coverage          97.2% (5,140/5,286)  90%
-Branch coverage        95.2% (3,011/3,163)  90%
+Line coverage          97.0% (5,396/5,563)  90%
+Branch coverage        94.6% (4,489/4,744)  90%
 Cover points           25 of 25 reached     every point at least once
 =====================  ===================  =========================
 
-``build/cov/missed_lines.txt`` lists the lines and branches that no test
+The VMS refusal's cover point was added after that run, so the next run
+reports 26 points.
+
+``build/tests/missed_lines.txt`` lists the lines and branches that no test
 reaches. Many of them are entries of constant tables written as functions
 (the rotation table of gnl_acq_lanes, the twiddle table of gnl_dfft, and the
 shadow reset values and field masks of gnl_time_chan). They are not excluded.
 
-The run took 72 minutes from start to end while the machine carried a load of
-35 to 45 on its eight cores, and used 3,217 CPU seconds. Of these the
-simulations took 1,043 (as Verilator counts them) and the builds, generators
-and check scripts the other 2,174. With the counters on, the
-simulation time of the 24 tests that were also run without them rose by 16%
-in all, and by 33% for ``top_acq_search`` (66.6 s against 88.8 s of CPU), the
-largest of them. The default top-level testbench took 19 minutes to build with
-the counters and 17.5 without them, under the same load. Running the tests
-once, instrumented, instead of once for ``make test`` and again for ``make
-coverage`` therefore saves about half of the CPU time of the two.
+With the counters on, the simulation time of 24 tests that were also run
+without them rose by 16% in all, and by 33% for ``top_acq_search`` (66.6 s
+against 88.8 s of CPU), the largest of them. The default top-level testbench
+took 19 minutes to build with the counters and 17.5 without them on a loaded
+machine. Running the tests once, instrumented, instead of once for ``make
+test`` and again for ``make coverage`` saves about half of the CPU time of the
+two.
+
+CI
+--
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
+coverage``, ``make formal`` and ``make mutants`` and prints one closing line
+of passes and failures. @CIRUN@
 
 Second simulator
 ----------------
@@ -462,19 +466,11 @@ lost in the test.
 Open cases
 ----------
 
-These tests fail and stay in the suite until the design or the specification
-changes.
-
-=================  ==========================================================================
-Test               Case
-=================  ==========================================================================
-top_full_load      In this test and top_full_load_l1only the channels are started one after
-                   another, so their code epochs fall within a few pairs of each other. The
-                   dump FIFO towards gnl_loop holds four dumps and the engine serves one in
-                   374 to 574 cycles, so most dumps are dropped every millisecond and
-                   DUMP_DROP is set. The loop budget of the architecture (72 updates per
-                   millisecond) assumes the epochs are spread.
-=================  ==========================================================================
+The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
+each with its reason there and a line in the README's known issues:
+``loop_fll_pullin`` and ``track_dll_pullin`` (the loop design, the model
+agrees), and ``fsva_fifo_stale_ack`` with the proof tasks ``fifo_order_free``
+and ``fifo_order_prove`` (the FIFO's reset handshake).
 
 Level loops that run (rather than frozen steps) are checked only in the decimator's
 unit tests, because the moment a released loop starts is not visible at the
