@@ -398,3 +398,14 @@ Code review of the RTL
        gain grows during pull-in. The loop is at its bandwidth at the tracking
        point (C1).
      - ``track_dll_pullin`` (fails)
+   * - C27
+     - A read reset while the read side acknowledges, then a write reset while
+       the read clock makes no edge for three write edges: the FIFO's write
+       side leaves its request on the acknowledge still high from the earlier
+       handshake, the read side never sees the reset and pops entries that were
+       never written.
+     - high
+     - None yet. The write side must not take an acknowledge it has not seen
+       low since its own request, without deadlocking against a read side that
+       still holds its acknowledge.
+     - ``fsva_fifo_stale_ack``, ``fifo_order_free`` (both fail)
