@@ -433,7 +433,14 @@ CI
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
 coverage``, ``make formal`` and ``make mutants`` and prints one closing line
-of passes and failures. @CIRUN@
+of passes and failures. One run on a fresh clone on an 8-core machine took 3,743 s
+(62 minutes), against an aim of half an hour and a limit of two hours. Of
+this ``make test`` took 2,373 s (45 testbench builds, then 162 tests run four
+at a time), ``make mutants`` 715 s and the proofs about 600 s, of which the
+job-queue bound that times out took 600 s alone. Since that run the tests run
+eight at a time and that proof is limited to 300 s, which has not been timed
+yet. The largest single cost is compiling the gnl_time unit testbench, which
+takes over eight minutes.
 
 Second simulator
 ----------------

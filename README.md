@@ -115,7 +115,7 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
 | Line and branch coverage, default build | 90% each | lines 97.0%, branches 94.6%, 25 of 25 cover points | `make coverage` |
 | Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch and NCO step proved unbounded; job queue proved to end every job in exactly one record, and within a bound while samples come; the bound with samples stopped and the FIFO proof do not close (known issues) | `make formal` |
-| Mutants | every one caught, at most two waived | @MUT@ | `make mutants` |
+| Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 342,261 cells +59 ps, L1-only 317,921 cells +17 ps | `make synth` |
 | Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | nine of ten units meet all four; gnl_time misses setup by 30 ps and hold by 124 ps | `make pnr`, `make pnr-table` |
 | Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
@@ -158,4 +158,4 @@ found by a probe or by reasoning.
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
 | Sample-path residues | After the DC fix the requantizer's own offset leaves a DC line about 26 dB below the noise (model figure). The notch centre is read to the top 16 bits of its word (624 Hz steps), so in some tone trials the tone left behind reaches 18 dB below the in-band noise. Neither cost a detection in the 100 tone trials. |
-| CI time | @CITIME@ |
+| CI time | One `.ci/run` on a fresh clone took 3,743 s (62 minutes) on 8 cores: 2,373 s for `make test` (45 testbench builds, then 162 tests four at a time), 715 s for the mutants and about 600 s for the proofs, against the half-hour aim (the limit is two hours). Since then the tests run eight at a time and the job bound proof that times out gets 300 s instead of 600 s; that arrangement has not been timed. The gnl_time unit testbench alone takes over eight minutes to compile. |
