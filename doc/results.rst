@@ -80,7 +80,7 @@ the commands in the last section.
    * - Crossing rate
      - Within 25% of exp(-R/2 sigma^2) over 100,000 noise-only cells
      - make test-stats_acq_crossing
-     - @CROSS@
+     - 0.01107 against 0.01111 (ratio 0.996) over 261,888 cells
      - pass
    * - Tone
      - The detection figure at 42 dB-Hz with a tone 30 dB above the noise
@@ -95,11 +95,11 @@ the commands in the last section.
    * - Throughput
      - At most 390,000 core cycles per PRN for a full-range 10 ms search
      - make test-stats_acq_cycles
-     - 353,910 with one peak verified, 375,760 for an absent PRN with two
+     - 353,913 with one peak verified, 375,760 for an absent PRN with two
        peaks verified
      - pass
 
-Every one of the 100 detection trials took 353,910 cycles, because each
+Every one of the 100 detection trials took 353,913 cycles, because each
 verified its first peak. The absent PRN is the worst case of the default
 configuration, since it runs all six tests of both peaks.
 
@@ -114,7 +114,10 @@ the measured mean cell, so the expected rate is exp(-threshold / floor) from
 the record's own threshold and floor (exp(-4.5) = 0.0111). The test counts the
 record's crossings over 2,046 x 64 cells per search.
 
-@CROSSTEXT@
+The run gave 2,898 crossings in 261,888 cells, a rate of 0.01107 against
+0.01111 (ratio 0.996). gnl_det holds its pass issue while the evaluation
+queue is full, which a search at NC = 1 reaches, so the run now completes
+with every assertion on.
 
 Interference
 ~~~~~~~~~~~~
@@ -215,4 +218,6 @@ and reuse it while its sources are unchanged.
 single test. The check scripts run ``STATS_JOBS`` trial processes at a time
 (three by default). A front-end trial simulates about 2.7 million core cycles
 and takes about 12 s of CPU, against 2.5 s for a search, so the tone and pulse
-tests each take about 1,100 s of CPU for their 100 trials. @STATSTIME@
+tests each take about 1,100 s of CPU for their 100 trials. In the CI run on eight cores, with
+four tests at a time, the tone and pulse tests took about 7 minutes of wall
+time each.

@@ -25,12 +25,13 @@ that writes result, measurement and correlation records into rings.
 Each item below is built and has tests that pass today (see `doc/verification.rst`).
 
 - Front end: two 4-bit complex ports, one asynchronous FIFO with a whole-FIFO
-  reset and a samples-lost marker, DC removal, input histograms that skip
+  reset (with a known fault when the core clock stalls, see the known issues)
+  and a samples-lost marker, rounded DC removal, input histograms that skip
   blanked samples (or take all samples when a window is mostly blanked), AGC
   words carried whole to the sample clock, stuck and saturated ADC bit flags.
 - Interference mitigation per band: a pulse blanker with threshold and
   hold-off, and two cascaded adaptive complex notches with LMS-tracked centres
-  that report frequency and depth.
+  that report frequency and depth, sharing four multipliers per notch.
 - Decimation to 4.092 and 2.046 Msps (L1) and 20.46 Msps (L5), 3-bit
   requantizers with level loops, and the 20 ms snapshot writer with parity.
 - Code generation: programmable LFSR pairs of up to 14 stages and a
@@ -43,14 +44,17 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
   with a four-peak list, CFAR threshold from the measured floor, A-of-B
   verification, re-dwell, drift correction of long searches, and hand-off.
 - Tracking: a scheduler that serves every enabled channel once per sample
-  pair, carrier and code NCOs, seven taps with chip-edge weighting, 1 ms dumps,
-  commits at the code epoch with generation tags, cancel, and an atomic
-  measurement latch.
-- Loop engine: a microcoded fixed-point engine with FLL-assisted Costas PLL,
-  carrier-aided DLL, lock and C/N0 estimators, bit synchronization, slip and
+  pair, carrier and code NCOs, seven taps with chip-edge weighting, 1 ms dumps
+  into a FIFO of one dump per channel, commits at the code epoch with
+  generation tags, cancel, and an atomic measurement latch that abandons an
+  epoch whose pair a full ring refused.
+- Loop engine: a microcoded fixed-point engine with a third-order Costas PLL
+  and an FLL assist handed over on lock, a carrier-aided DLL normalized by the
+  noise-free prompt power, lock and C/N0 estimators, bit synchronization, slip and
   false-lock checks, per-tap alpha trackers, hand-off and L1-to-L5 seeding.
 - Host interface: AXI4-Lite registers with shadowed channel programming in two
-  commit groups, every refusal cause, a job queue of JOB_DEPTH entries, PPS,
+  commit groups, every refusal cause, held code-memory writes, a job queue of
+  JOB_DEPTH entries with a core-clock bound on its waits, PPS,
   time marks, interrupts, and an AXI4 master writing three rings of 64-byte
   records.
 
