@@ -37,6 +37,7 @@ def parse_manifest(path):
             if key not in fields:
                 sys.exit(f"{path}:{number}: missing {key}=")
         fields["manifest"] = str(path)
+        fields["folder"] = str(path.parent.relative_to(ROOT))
         tests.append(fields)
     return tests
 
@@ -44,10 +45,8 @@ def parse_manifest(path):
 def find_tests(selection, skip=(), only=()):
     tests = []
     for manifest in sorted(ROOT.glob("dv/**/tests.txt")):
-        folder = str(manifest.parent.relative_to(ROOT))
-        if folder in skip or (only and folder not in only):
-            continue
-        tests.extend(parse_manifest(manifest))
+        tests.extend(t for t in parse_manifest(manifest)
+                     if t["folder"] not in skip and (not only or t["folder"] in only))
     names = [t["name"] for t in tests]
     dupes = {n for n in names if names.count(n) > 1}
     if dupes:
@@ -207,8 +206,7 @@ def main():
     plain = {d.rstrip("/") for d in args.plain_dir}
 
     def counted(test):
-        folder = str(pathlib.Path(test["manifest"]).parent.relative_to(ROOT))
-        return args.coverage and folder not in plain
+        return args.coverage and test["folder"] not in plain
 
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
