@@ -101,13 +101,7 @@ def main():
     # Every test that ran must have left its database
     plain = {d.rstrip("/") for d in args.plain_dir}
     manifest = {t["name"]: t for t in run_tests.find_tests([], skip=plain)}
-    known_file = ROOT / "dv" / "known_failures.txt"
-    known = set()
-    if known_file.exists():
-        for line in known_file.read_text().splitlines():
-            words = line.split("#", 1)[0].split()
-            if words:
-                known.add(words[0])
+    known = run_tests.known_failures()
     default_dats, other_dats, missing = [], [], []
     for run_log in sorted(build.glob("*/run.log")):
         name = run_log.parent.name

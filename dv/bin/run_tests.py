@@ -42,6 +42,17 @@ def parse_manifest(path):
     return tests
 
 
+def known_failures(path=ROOT / "dv" / "known_failures.txt"):
+    """Names listed in the known-failures file, one per line before its reason."""
+    known = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                known.add(line.split()[0])
+    return known
+
+
 def find_tests(selection, skip=(), only=()):
     tests = []
     for manifest in sorted(ROOT.glob("dv/**/tests.txt")):
@@ -195,13 +206,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    known = set()
     kf = pathlib.Path(args.known_fail)
-    if kf.exists():
-        for line in kf.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                known.add(line.split()[0])
+    known = known_failures(kf)
 
     plain = {d.rstrip("/") for d in args.plain_dir}
 
