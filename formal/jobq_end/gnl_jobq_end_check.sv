@@ -31,10 +31,9 @@ module gnl_jobq_end_check
   localparam int unsigned STAY_FINAL = 8;
 `ifdef CORE_MS_BOUND
   // Core-clock milliseconds end every wait, so the sample tick is left free.
-  // A wait ends after MAX_MS + 2 core milliseconds, plus one prescaler period
-  // for the phase of the shared prescaler and a few cycles to leave the state.
-  localparam int unsigned CORE_MS = 4;
-  localparam int unsigned STAY_WAIT = (MAX_MS + 3) * CORE_MS + 4;
+  // We take a period that is not a power of two, so the prescaler has to end
+  // its own count instead of wrapping.
+  localparam int unsigned CORE_MS = 5;
 `else
   // A tick at least every TICK_GAP + 1 cycles ends a wait of MAX_MS ticks
   localparam int unsigned STAY_WAIT = (MAX_MS + 1) * (TICK_GAP + 1) + 2;
@@ -221,12 +220,18 @@ module gnl_jobq_end_check
 
   // Stay of the tagged entry in its present state. The bound on the whole
   // life of an entry follows from these stays and the attempt limit.
-  logic [2:0] tag_state;
-  logic [2:0] tag_state_q;
-  logic [5:0] stay;
-  logic [5:0] stay_limit;
+  logic [2:0]  tag_state;
+  logic [2:0]  tag_state_q;
+  logic [5:0]  stay;
+  logic [5:0]  stay_limit;
+  logic [5:0]  stay_wait;
+  logic        tag_waiting;
+  logic [15:0] tag_window;
 
   assign tag_state = 3'(u_jobq.state_r[tag[0]]);
+  assign tag_waiting = tag_state == 3'd3 || tag_state == 3'd5;
+  assign tag_window = (tag_state == 3'd3) ? u_jobq.job_r[tag[0]].confirm_ms
+                                          : u_jobq.job_r[tag[0]].penalty_ms;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -239,16 +244,37 @@ module gnl_jobq_end_check
     end
   end
 
+`ifdef CORE_MS_BOUND
+  // The wait bound of the interface, window_ms + 2 core milliseconds
+  assign stay_wait = 6'(CORE_MS * (int'(tag_window) + 2));
+`else
+  assign stay_wait = 6'(STAY_WAIT);
+`endif
+
   always_comb begin
     unique case (tag_state)
       3'd1: stay_limit = 6'(STAY_QUEUED);
       3'd2: stay_limit = 6'(STAY_RUN);
-      3'd3, 3'd5: stay_limit = 6'(STAY_WAIT);
+      3'd3, 3'd5: stay_limit = stay_wait;
       3'd4: stay_limit = 6'(STAY_FALSE_ALARM);
       3'd6: stay_limit = 6'(STAY_FINAL);
       default: stay_limit = '1;
     endcase
   end
+
+  // Wait helpers. Each tick takes one from the counter, so the cycles since
+  // the wait began never exceed the ticks used times the tick period plus the
+  // cycles since the last tick.
+  int unsigned tag_budget;
+  int unsigned tag_used;
+
+`ifdef CORE_MS_BOUND
+  assign tag_budget = CORE_MS * (int'(tag_window) + 2) + int'(u_jobq.prescale_r);
+  assign tag_used = int'(stay) + 1 + CORE_MS * int'(u_jobq.wait_r[tag[0]]);
+`else
+  assign tag_budget = (TICK_GAP + 1) * int'(tag_window) + int'(tick_gap);
+  assign tag_used = int'(stay) + 1 + (TICK_GAP + 1) * int'(u_jobq.timer_r[tag[0]]);
+`endif
 
   // Properties
   always @(posedge i_clk) begin
@@ -261,11 +287,44 @@ module gnl_jobq_end_check
 `ifdef BOUNDED_PROGRESS
       a_stay : assert (tag_state == 3'd0 || tag_state != tag_state_q || stay < stay_limit);
       a_attempts : assert (u_jobq.attempt_r[tag[0]] <= 4'(MAX_ATTEMPTS));
+      if (tag_waiting && tag_state == tag_state_q) h_wait_used : assert (tag_used <= tag_budget);
 `endif
 `ifdef CORE_MS_BOUND
-      c_abort : cover (rec_tag && rec.status == ACQ_ABORT_TIMEOUT);
+      h_prescale : assert (u_jobq.prescale_r < CORE_MS);
+      if (tag_waiting && tag_state != tag_state_q)
+        h_wait_start : assert (u_jobq.wait_r[tag[0]] == 17'(tag_window) + 17'd2);
+      c_abort : cover (rec_tag && tag_state == 3'd6 && rec.status == ACQ_ABORT_TIMEOUT);
+      c_wait_full : cover (tag_waiting && tag_state == tag_state_q && stay == stay_limit - 6'd1);
+`elsif SAMPLE_TICK
+      if (tag_waiting && tag_state != tag_state_q)
+        h_wait_start : assert (u_jobq.timer_r[tag[0]] == tag_window);
 `endif
     end
   end
+
+`ifdef BOUNDED_PROGRESS
+  // Every entry keeps the host's limits, and no wait counter exceeds its start
+  for (genvar e = 0; e < JOB_DEPTH; e++) begin : g_entry
+    logic [15:0] window;
+
+    assign window = (u_jobq.state_r[e] == 3'd3) ? u_jobq.job_r[e].confirm_ms
+                                                : u_jobq.job_r[e].penalty_ms;
+
+    always @(posedge i_clk) begin
+      if (started && i_rst_n) begin
+        h_limits : assert (u_jobq.job_r[e].confirm_ms <= 16'(MAX_MS)
+                           && u_jobq.job_r[e].penalty_ms <= 16'(MAX_MS)
+                           && u_jobq.job_r[e].attempts <= 4'(MAX_ATTEMPTS));
+        if (u_jobq.state_r[e] == 3'd3 || u_jobq.state_r[e] == 3'd5) begin
+`ifdef CORE_MS_BOUND
+          h_wait_max : assert (u_jobq.wait_r[e] <= 17'(window) + 17'd2);
+`else
+          h_wait_max : assert (u_jobq.timer_r[e] <= window);
+`endif
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

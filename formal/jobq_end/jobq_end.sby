@@ -19,7 +19,7 @@ prove: abc pdr
 bound: abc pdr
 core_bound: abc pdr
 cover: smtbmc yices
-core_cover: smtbmc yices
+core_cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS gnl_pkg.sv gnl_time_jobq.sv gnl_jobq_end_check.sv --top gnl_jobq_end_check
