@@ -113,38 +113,100 @@ a_one_record                  No held entry gets a second record
 a_freed_by_record             An entry is released only with exactly one record of its own
 a_stay                        The tagged entry leaves each state within its limit (bound tasks)
 a_attempts                    An entry never runs more attempts than the limit (bound tasks)
+h_limits                      Every entry keeps the host's limits on attempts and windows
+                              (bound tasks)
+h_wait_max                    No waiting entry's counter exceeds its start value (bound tasks)
+h_wait_start                  The tagged entry's counter starts full (bound tasks)
+h_wait_used                   The tagged entry's cycles in a wait are paid for by the ticks it
+                              has used (bound tasks)
+h_prescale                    The core millisecond prescaler stays below its period
+                              (core_bound task)
 c_record, c_retry             Covers: a record for the tagged entry, a second attempt issued
-c_abort                       Cover: a record with ACQ_ABORT_TIMEOUT (core_cover task)
+c_abort                       Cover: a parked ACQ_ABORT_TIMEOUT record of the tagged entry
+                              (core_cover task)
+c_wait_full                   Cover: the tagged entry waits for the whole of its limit
+                              (core_cover task)
 ============================  =================================================================
 
 The safety task (prove) leaves the millisecond tick free. The time bound is
 stated per entry state, because a single counter over the whole life of an
 entry had not finished after 80 PDR frames and 12 minutes. a_stay allows the
 tagged entry at most limit + 1 cycles in each state, with limits of 12
-queued, 12 running, 8 in false alarm, 8 with a final result and STAY_WAIT in
+queued, 12 running, 8 in false alarm, 8 with a final result and W in
 confirmation or penalty. With two attempts an entry passes through at most
 ten states (queued, running, confirmation, false alarm and penalty, then
 queued, running, confirmation, false alarm and final), so it is held for at
-most 2 x (13 + 13 + 2 x (STAY_WAIT + 1) + 9) + 9 cycles.
+most 2 x (13 + 13 + 2 x (W + 1) + 9) + 9 cycles.
 
-The bound task assumes a sample tick at least every fourth cycle, as the
-present RTL needs it. A confirmation or penalty wait then ends within
-STAY_WAIT = (2 + 1) x 4 + 2 = 14 cycles, so an entry is held for at most
-139 cycles. If samples stop, an entry that waits for a confirmation or
-serves a penalty never ends, so the present RTL does not meet the
-requirement for a bound that holds without samples.
+The bound task assumes a sample tick at least every fourth cycle. A wait
+then ends within W = (2 + 1) x 4 + 2 = 14 cycles, so an entry is held for at
+most 139 cycles.
 
-The core_bound and core_cover tasks are written for the core-clock bound
-that gnl_time_jobq is to gain (a CORE_MS_CYCLES parameter and an
-ACQ_ABORT_TIMEOUT record after window_ms + 2 core milliseconds). They set
-CORE_MS_CYCLES to 4, leave the sample tick free and allow
-STAY_WAIT = (2 + 3) x 4 + 4 = 24 cycles, one prescaler period more than
-window_ms + 2 for the phase of the shared prescaler, so an entry is held for
-at most 179 cycles. Until the parameter and the status exist, both tasks fail
-to elaborate, and ``make formal`` fails with them. Once they exist, nothing
-in the harness needs to change. If the timeout is taken out of the
-confirmation or penalty state into a new state, that state needs its own
-limit in the stay table.
+The core_bound task leaves the sample tick free, so the samples may stop for
+good, and builds gnl_time_jobq with CORE_MS_CYCLES = 5. W is then the wait
+bound of doc/interface.rst for the tagged entry's own window,
+5 x (window_ms + 2) cycles, which is 20 at the 2 ms limit, and an entry is
+held for at most 163 cycles. c_wait_full shows that a wait can last all
+W + 1 cycles, so the limit is exact and one cycle less would fail.
+
+Helper invariants
+~~~~~~~~~~~~~~~~~
+
+Without helpers abc pdr needed 205 to 321 s for the bound task and did not
+close core_bound in 600 s. The helpers state the counting argument that the
+bound rests on. A core tick comes exactly every CORE_MS_CYCLES cycles and
+takes one from the entry's wait_r, which starts at window_ms + 2. After n
+cycles in the state, n + p = 5 x (window_ms + 2 - wait_r) + prescale_r, where
+p is the prescaler count when the wait began. With stay + 1 = n and p left
+out, h_wait_used reads::
+
+   stay + 1 + 5 x wait_r <= 5 x (window_ms + 2) + prescale_r
+
+wait_r reaches zero just after a tick, when prescale_r is zero, so stay is
+then below W and the entry leaves in the next cycle. In the bound task
+timer_r takes the place of wait_r, the 4-cycle tick gap the place of 5, and
+the harness's count of cycles since the last tick the place of prescale_r.
+The helpers are assertions, so they are proved with the rest, and nothing is
+assumed about the state of gnl_time_jobq. With them abc pdr closes bound in
+about 20 s and core_bound in about 40 s.
+
+We take a period of 5 rather than 4 because it is not a power of two. The
+3-bit prescaler then has to clear itself at 4, and h_prescale shows that 5
+to 7 never occur. With a period of 4 its natural wrap would hide a prescaler
+that never clears. Nothing in the counting argument depends on the period,
+and in the product the prescaler is the same logic at 19 bits, with its
+terminal count of 491,039 below 2^19. wait_r has 17 bits and is loaded with
+at most 65,535 + 2, so it cannot overflow, and it only counts down to zero.
+The proof takes it no higher than 4, so its upper bits rest on this
+argument, and a wide prescaler runs in simulation in ``time_wait_bound``
+(CORE_MS_CYCLES = 70,000). With the product's prescaler a wait therefore
+leaves its state within (window_ms + 2) x 491,040 + 1 cycles of entering it.
+
+Faults planted in the wait bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below was put into a copy of gnl_time_jobq in the build folder and
+run once against core_bound. Where a helper fails first, we also ran the copy
+with the helpers turned into covers as a 45-step bounded check (smtbmc
+bitwuzla), to see that a_stay itself fails.
+
+=========================================================  ===============================================
+Fault                                                      Outcome
+=========================================================  ===============================================
+The prescaler never clears at its terminal count           h_prescale fails, and without helpers a_stay
+                                                           fails at step 22
+A penalty wait starts at penalty_ms + 3                    h_wait_max and h_wait_start fail, and without
+                                                           helpers a_stay fails at step 24
+The wait bound leaves out the penalty state                a_stay and h_wait_used fail at step 32
+wait_r counts sample ticks instead of core ticks           h_wait_used fails at step 7, and without
+                                                           helpers a_stay fails at step 22
+A directly written record of entry 0 leaves it held        a_stay fails at step 18 (step 19 in the bound
+                                                           task)
+=========================================================  ===============================================
+
+The jobq_end rows of the results table were measured with
+``FORMAL_JOBS=2 formal/run.sh jobq_end`` on the 8-core machine while other
+jobs kept its load average near 20, not in a CI run.
 
 Epoch latch (meas_epoch)
 ------------------------
@@ -388,12 +450,13 @@ fifo_order   free          WIDTH 2, 16 words       smtbmc yices     20 steps    
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 23 s
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 34 s
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 9 s
-jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 5 s
-jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 321 s
-jobq_end     core_bound    JOB_DEPTH 2, 4-cycle    abc pdr          unbounded   time-out, 600 s
+jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 8 s
+jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 26 s
+jobq_end     core_bound    JOB_DEPTH 2, 5-cycle    abc pdr          unbounded   pass, 37 s
                            core milliseconds
-jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 4 s
-jobq_end     core_cover    JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 4 s
+jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 6 s
+jobq_end     core_cover    JOB_DEPTH 2, 5-cycle    smtbmc bitwuzla  60 cycles   pass, 32 s
+                           core milliseconds
 meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 6 s
 meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 1 s
 meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 33 s
