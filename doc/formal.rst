@@ -168,7 +168,7 @@ timer_r takes the place of wait_r, the 4-cycle tick gap the place of 5, and
 the harness's count of cycles since the last tick the place of prescale_r.
 The helpers are assertions, so they are proved with the rest, and nothing is
 assumed about the state of gnl_time_jobq. With them abc pdr closes bound in
-about 20 s and core_bound in about 40 s.
+26 to 42 s and core_bound in 37 to 62 s (two runs on a loaded machine).
 
 We take a period of 5 rather than 4 because it is not a power of two. The
 3-bit prescaler then has to clear itself at 4, and h_prescale shows that 5
