@@ -4,8 +4,8 @@ Formal proofs
 We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
 Four of them are proved unbounded. The FIFO property is not proved, and its
-check with free clocks finds an RTL fault. The job-queue bound without
-samples waits for an RTL change (both below).
+check with free clocks finds an RTL fault (below). The job-queue bound holds
+with the samples stopped as well.
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
 the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
@@ -469,16 +469,14 @@ The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
 covers a full handshake and a few words, but neither a full FIFO (about 26
 steps) nor a pointer wrap (about 42), so it is evidence and not a proof.
 
-Three tasks fail and are listed in ``dv/known_failures.txt``, which
+Two tasks fail and are listed in ``dv/known_failures.txt``, which
 ``formal/run.sh`` reads so that they print as KNOWN and do not fail the run.
-They are the FIFO induction that does not close, the FIFO fault with free
-clocks (Weaknesses), and the job-queue bound with the core-clock wait bound,
-which abc pdr did not close in 600 s and which now gets 300 s. So the job
-queue is proved to end every accepted job in exactly one record, and to do so
-within a bound while sample ticks keep coming, but the bound that holds when
-samples stop is shown only in simulation (``fsva_jobq_core_ms``,
-``time_wait_bound``, ``top_acq_timeout``). Outside ``make formal``, abc pdr
-ran 25 minutes on the meas_epoch trk task before its helper invariants were
+They are the FIFO induction that does not close and the FIFO fault with free
+clocks (Weaknesses). So the job queue is proved to end every accepted job in
+exactly one record, within a bound while sample ticks come, and within
+window_ms + 2 core milliseconds per wait when samples stop.
+
+Outside ``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task before its helper invariants were
 written, without finishing.
 
 Planted faults
@@ -491,7 +489,7 @@ fault, to see that it fails. The copies live only in the build folder.
 Proof          Fault                                                        Outcome
 =============  ===========================================================  ===========================================
 trk_sched      The scheduler picks a channel whose service is in flight     induction fails on a_issue_free
-jobq_end       A directly written record of entry 0 leaves it held          a_stay fails at step 18 (bound task)
+jobq_end       A directly written record of entry 0 leaves it held          a_stay fails at step 19 (bound task)
 meas_epoch     gnl_trk completes an epoch on the L1 band alone              induction fails on a_done_landed
 meas_epoch     The latch buffer drains while its epoch is still armed       a_shown_after_done fails at step 7
 meas_epoch     A refused epoch pair does not count its band as finished     induction fails on h_band_stage

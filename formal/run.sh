@@ -7,9 +7,7 @@ build=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-3}
 
-# folder, sby file, task and an optional time limit of each proof. The
-# core-clock job bound is known to run out of time, so it gets a shorter
-# limit to keep the whole run within about ten minutes.
+# folder, sby file, task and an optional time limit of each proof
 proofs=(
   "fifo_order fifo_order prove"
   "fifo_order fifo_order bmc"
@@ -19,7 +17,7 @@ proofs=(
   "trk_sched trk_sched cover"
   "jobq_end jobq_end prove"
   "jobq_end jobq_end bound"
-  "jobq_end jobq_end core_bound 300"
+  "jobq_end jobq_end core_bound"
   "jobq_end jobq_end cover"
   "jobq_end jobq_end core_cover"
   "meas_epoch meas_epoch latch"

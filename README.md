@@ -118,7 +118,7 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
 | Line and branch coverage, default build | 90% each | lines 97.0%, branches 94.6%, 25 of 25 cover points | `make coverage` |
-| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch and NCO step proved unbounded; job queue proved to end every job in exactly one record, and within a bound while samples come; the bound with samples stopped and the FIFO proof do not close (known issues) | `make formal` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch, NCO step and job queue (exactly one record, and within a bound with or without samples) proved unbounded; the FIFO proof does not close (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 342,261 cells +59 ps, L1-only 317,921 cells +17 ps | `make synth` |
 | Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | nine of ten units meet all four; gnl_time misses setup by 30 ps and hold by 124 ps | `make pnr`, `make pnr-table` |
@@ -151,7 +151,6 @@ found by a probe or by reasoning.
 | Seeded L5 start | The seed arithmetic is checked to 2e-5 L5 chip against a float reference (`loop_seed_l5`), but no test runs a seeded L5 channel through gnl_trk on L5 samples. |
 | FIFO reset handshake | The write side of gnl_async_fifo leaves its request on an acknowledge still high from an earlier handshake. If the read (core) clock makes no edge for three write edges across a write reset, the read side misses the reset and pops entries that were never written (`fsva_fifo_stale_ack` and the proof task `fifo_order_free` fail). gnl_fe never stalls the core clock while the sample clock runs, so it needs a stopped core clock to happen. This is a data-integrity fault and blocks a release. |
 | FIFO proof | The FIFO's induction does not close (`fifo_order_prove`, unknown at depth 8 after two attempts). The bounded check passes to 24 steps, which covers a full handshake but not a full FIFO or a pointer wrap. A full FIFO and pointer wraps are covered only in simulation (`fsva_fifo_*`, `lib_fifo_*`). |
-| Job bound proof | The proof that a job ends within a bound when samples stop (`jobq_end_core_bound`, with the core-clock wait bound) does not close in abc pdr within 600 s. Exactly one record per job and the bound while samples come are proved unbounded, and the bound with samples stopped is shown in simulation (`fsva_jobq_core_ms`, `time_wait_bound`, `top_acq_timeout`). |
 | AGC word synchronizer | After a destination reset gnl_sync_req_ack raises busy with no request pending, so a word offered in that cycle is refused and its interface assertion fires in the second simulator (`lib_req_ack_slow_to_fast` in `make test-sim2`). gnl_fe retries the word. A probe with 40 resets (`tb_sync_req_ack +src_period=9100 +dst_period=2300 +words=4000 +resets=40 +seed=2`) reported one word delivered twice, which has not been analysed. |
 | Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. Every other testbench passes there except the one above. `make test-sim2` is not part of CI. |
 | gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
