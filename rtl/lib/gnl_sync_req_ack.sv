@@ -1,10 +1,11 @@
 // Word synchronizer with a four-phase request and acknowledge.
 // The source holds the word in a register and raises a request level, and the
 // destination takes the word on the synchronized rising edge of the request
-// and returns its own level as the acknowledge. A reset of either side starts
-// a second handshake between the two sides, during which both keep the word
-// handshake idle, so a level left over from before the reset is never taken
-// for a new word.
+// and returns its own level as the acknowledge. After a reset a side raises a
+// restart level, the other side answers with a beat that toggles each time
+// its last toggle has been seen, and the word handshake stays idle until
+// enough beats have arrived to show that nothing from before the reset is
+// still on its way.
 module gnl_sync_req_ack #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -19,35 +20,47 @@ module gnl_sync_req_ack #(
     output logic [WIDTH-1:0] o_dst_data
 );
 
+  // A restart waits for eight beat changes. The first change can come from
+  // the synchronizer refilling after our reset, and every later one shows at
+  // least one more edge of the other side after our reset. About five such
+  // edges flush the other side's synchronizers, so eight leave a margin. The
+  // beat waits for its echo before it toggles again, so a fast side cannot
+  // alias it away.
+  localparam int unsigned BEATS = 8;
+  localparam int unsigned COUNT_W = $clog2(BEATS);
+
   // Source side
-  logic             req_r;
-  logic             req_nxt;
-  logic             pending_r;
-  logic             pending_nxt;
-  logic [WIDTH-1:0] data_r;
-  logic             src_restart_r;
-  logic             src_restart_nxt;
-  logic             dst_restart_ack_r;
-  logic             dst_restart_ack_nxt;
-  logic             ack_sync;
-  logic             dst_restart_sync;
-  logic             src_restart_ack_sync;
-  logic             src_accept;
-  logic             src_raise;
-  logic             src_link_up;
+  logic               src_restart_r;
+  logic               src_restart_nxt;
+  logic [COUNT_W-1:0] src_count_r;
+  logic [COUNT_W-1:0] src_count_nxt;
+  logic               src_beat_r;
+  logic               dst_beat_seen_r;
+  logic               req_r;
+  logic               req_nxt;
+  logic               pending_r;
+  logic               pending_nxt;
+  logic [  WIDTH-1:0] data_r;
+  logic               ack_sync;
+  logic               dst_restart_sync;
+  logic               dst_beat_sync;
+  logic               src_beat_echo_sync;
+  logic               src_accept;
+  logic               src_raise;
 
   // Destination side
-  logic             ack_r;
-  logic             ack_nxt;
-  logic             dst_restart_r;
-  logic             dst_restart_nxt;
-  logic             src_restart_ack_r;
-  logic             src_restart_ack_nxt;
-  logic             req_sync;
-  logic             src_restart_sync;
-  logic             dst_restart_ack_sync;
-  logic             dst_link_up;
-  logic             dst_take;
+  logic               dst_restart_r;
+  logic               dst_restart_nxt;
+  logic [COUNT_W-1:0] dst_count_r;
+  logic [COUNT_W-1:0] dst_count_nxt;
+  logic               dst_beat_r;
+  logic               src_beat_seen_r;
+  logic               ack_r;
+  logic               req_sync;
+  logic               src_restart_sync;
+  logic               src_beat_sync;
+  logic               dst_beat_echo_sync;
+  logic               dst_take;
 
   // Source synchronizers
   gnl_sync_bit #(
@@ -73,65 +86,73 @@ module gnl_sync_req_ack #(
   gnl_sync_bit #(
       .STAGES   (2),
       .RESET_VAL(1'b0)
-  ) u_src_restart_ack_sync (
+  ) u_dst_beat_sync (
       .i_clk  (i_src_clk),
       .i_rst_n(i_src_rst_n),
-      .i_d    (src_restart_ack_r),
-      .o_q    (src_restart_ack_sync)
+      .i_d    (dst_beat_r),
+      .o_q    (dst_beat_sync)
   );
 
-  // Source handshake
-  // A word accepted while the destination restarts waits in the holding
-  // register. The destination takes no word until its restart has closed, so
-  // the register may change as soon as the restart is seen here.
-  assign src_link_up = !src_restart_r && !src_restart_ack_sync && !dst_restart_sync;
-  assign o_src_busy  = src_restart_r || src_restart_ack_sync || req_r || pending_r;
-  assign src_accept  = i_src_valid && !o_src_busy;
-  assign src_raise   = src_link_up && pending_r && !req_r && !ack_sync;
+  gnl_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b0)
+  ) u_src_beat_echo_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_d    (src_beat_seen_r),
+      .o_q    (src_beat_echo_sync)
+  );
 
-  // A destination restart drops a raised request and its word. The word may
-  // already have been taken, so offering it again could deliver it twice.
+  // Source restart
+  // The restart logic uses if statements so that an unknown beat from a
+  // destination that has not had its first reset edge keeps us waiting in a
+  // four-state simulation instead of making our state unknown.
+  always_comb begin
+    src_restart_nxt = src_restart_r;
+    src_count_nxt   = src_count_r;
+    if (src_restart_r && (dst_beat_sync != dst_beat_seen_r)) begin
+      if (src_count_r == COUNT_W'(BEATS - 1)) begin
+        src_restart_nxt = 1'b0;
+      end else begin
+        src_count_nxt = src_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Source handshake
+  // The request falls only on the acknowledge. A word accepted while the
+  // acknowledge is still high waits in the holding register.
+  assign o_src_busy  = src_restart_r || req_r || pending_r;
+  assign src_accept  = i_src_valid && !o_src_busy;
+  assign src_raise   = pending_r && !req_r && !ack_sync;
+  assign pending_nxt = src_accept || (pending_r && !src_raise);
+
   always_comb begin
     req_nxt = req_r;
-    if (!src_link_up || (req_r && ack_sync)) begin
+    if (req_r && ack_sync) begin
       req_nxt = 1'b0;
     end else if (src_raise) begin
       req_nxt = 1'b1;
     end
   end
 
-  assign pending_nxt = src_accept || (pending_r && !src_raise);
-
-  // The restart flags are written with if statements on purpose. The other
-  // side's flops are unknown until its first reset edge, and this keeps that
-  // unknown from sticking in our flags in a four-state simulation.
-  always_comb begin
-    src_restart_nxt = src_restart_r;
-    if (src_restart_ack_sync) begin
-      src_restart_nxt = 1'b0;
-    end
-  end
-
-  // The acknowledge of a destination restart waits for the request to fall, so
-  // the destination sees the request low before it can leave its restart.
-  always_comb begin
-    dst_restart_ack_nxt = 1'b0;
-    if (dst_restart_sync && !req_r) begin
-      dst_restart_ack_nxt = 1'b1;
-    end
-  end
-
   always_ff @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
-      req_r             <= 1'b0;
-      pending_r         <= 1'b0;
-      src_restart_r     <= 1'b1;
-      dst_restart_ack_r <= 1'b0;
+      src_restart_r   <= 1'b1;
+      src_count_r     <= '0;
+      src_beat_r      <= 1'b0;
+      dst_beat_seen_r <= 1'b0;
+      req_r           <= 1'b0;
+      pending_r       <= 1'b0;
     end else begin
-      req_r             <= req_nxt;
-      pending_r         <= pending_nxt;
-      src_restart_r     <= src_restart_nxt;
-      dst_restart_ack_r <= dst_restart_ack_nxt;
+      src_restart_r <= src_restart_nxt;
+      src_count_r   <= src_count_nxt;
+      if (dst_restart_sync && (src_beat_r == src_beat_echo_sync)) begin
+        src_beat_r <= !src_beat_r;
+      end
+      dst_beat_seen_r <= dst_beat_sync;
+      req_r           <= req_nxt;
+      pending_r       <= pending_nxt;
     end
   end
 
@@ -167,46 +188,60 @@ module gnl_sync_req_ack #(
   gnl_sync_bit #(
       .STAGES   (2),
       .RESET_VAL(1'b0)
-  ) u_dst_restart_ack_sync (
+  ) u_src_beat_sync (
       .i_clk  (i_dst_clk),
       .i_rst_n(i_dst_rst_n),
-      .i_d    (dst_restart_ack_r),
-      .o_q    (dst_restart_ack_sync)
+      .i_d    (src_beat_r),
+      .o_q    (src_beat_sync)
   );
 
-  // Destination handshake
-  assign dst_link_up = !dst_restart_r && !dst_restart_ack_sync && !src_restart_sync;
-  assign dst_take = dst_link_up && req_sync && !ack_r;
-  assign ack_nxt = dst_link_up && req_sync;
+  gnl_sync_bit #(
+      .STAGES   (2),
+      .RESET_VAL(1'b0)
+  ) u_dst_beat_echo_sync (
+      .i_clk  (i_dst_clk),
+      .i_rst_n(i_dst_rst_n),
+      .i_d    (dst_beat_seen_r),
+      .o_q    (dst_beat_echo_sync)
+  );
 
+  // Destination restart
   always_comb begin
     dst_restart_nxt = dst_restart_r;
-    if (dst_restart_ack_sync) begin
-      dst_restart_nxt = 1'b0;
+    dst_count_nxt   = dst_count_r;
+    if (dst_restart_r && (src_beat_sync != src_beat_seen_r)) begin
+      if (dst_count_r == COUNT_W'(BEATS - 1)) begin
+        dst_restart_nxt = 1'b0;
+      end else begin
+        dst_count_nxt = dst_count_r + 1'b1;
+      end
     end
   end
 
-  // The acknowledge of a source restart waits for our own acknowledge to fall,
-  // so the source sees it low before it can leave its restart.
-  always_comb begin
-    src_restart_ack_nxt = 1'b0;
-    if (src_restart_sync && !ack_r) begin
-      src_restart_ack_nxt = 1'b1;
-    end
-  end
+  // Destination handshake
+  // The acknowledge stays high through the restart, so the source raises no
+  // new request, and a request still high when the restart ends is taken as
+  // already answered.
+  assign dst_take = !dst_restart_r && req_sync && !ack_r;
 
   always_ff @(posedge i_dst_clk) begin
     if (!i_dst_rst_n) begin
-      ack_r             <= 1'b0;
-      dst_restart_r     <= 1'b1;
-      src_restart_ack_r <= 1'b0;
-      o_dst_valid       <= 1'b0;
-      o_dst_data        <= '0;
+      dst_restart_r   <= 1'b1;
+      dst_count_r     <= '0;
+      dst_beat_r      <= 1'b0;
+      src_beat_seen_r <= 1'b0;
+      ack_r           <= 1'b1;
+      o_dst_valid     <= 1'b0;
+      o_dst_data      <= '0;
     end else begin
-      ack_r             <= ack_nxt;
-      dst_restart_r     <= dst_restart_nxt;
-      src_restart_ack_r <= src_restart_ack_nxt;
-      o_dst_valid       <= dst_take;
+      dst_restart_r <= dst_restart_nxt;
+      dst_count_r   <= dst_count_nxt;
+      if (src_restart_sync && (dst_beat_r == dst_beat_echo_sync)) begin
+        dst_beat_r <= !dst_beat_r;
+      end
+      src_beat_seen_r <= src_beat_sync;
+      ack_r           <= dst_restart_r || req_sync;
+      o_dst_valid     <= dst_take;
       if (dst_take) begin
         o_dst_data <= data_r;
       end
@@ -239,17 +274,17 @@ module gnl_sync_req_ack #(
   assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) $rose(
       req_r
   ) |-> $past(
-      src_link_up && !ack_sync
+      !src_restart_r && !ack_sync
   ))
-  else $error("gnl_sync_req_ack: request raised over a high acknowledge or a restart");
+  else $error("gnl_sync_req_ack: request raised over a high acknowledge or during a restart");
 
   a_src_req_held :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) i_src_rst_n && req_r && !ack_sync && src_link_up |=> req_r)
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) i_src_rst_n && req_r && !ack_sync |=> req_r)
   else $error("gnl_sync_req_ack: request dropped before its acknowledge");
 
-  a_src_restart_ack_order :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) dst_restart_ack_r |-> !req_r)
-  else $error("gnl_sync_req_ack: destination restart acknowledged with the request high");
+  a_src_idle_in_restart :
+  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n) src_restart_r |-> !req_r && !pending_r)
+  else $error("gnl_sync_req_ack: word offered during a source restart");
 
   // Destination rules
   a_dst_valid_pulse :
@@ -264,13 +299,15 @@ module gnl_sync_req_ack #(
   ))
   else $error("gnl_sync_req_ack: destination word changed without a valid strobe");
 
-  a_dst_idle_in_restart :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) !dst_link_up |=> !ack_r && !o_dst_valid)
-  else $error("gnl_sync_req_ack: word taken during a restart");
+  a_dst_ack_in_restart :
+  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_restart_r |-> ack_r && !o_dst_valid)
+  else $error("gnl_sync_req_ack: acknowledge low or word taken during a destination restart");
 
-  a_dst_restart_ack_order :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) src_restart_ack_r |-> !ack_r)
-  else $error("gnl_sync_req_ack: source restart acknowledged with the acknowledge high");
+  a_dst_take_on_rise :
+  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) o_dst_valid |-> $past(
+      req_sync && !ack_r
+  ))
+  else $error("gnl_sync_req_ack: word taken without a rising request");
 `endif
 
 endmodule
