@@ -5,7 +5,9 @@ We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
 Four of them are proved unbounded. The FIFO property is not proved, and its
 check with free clocks finds an RTL fault. The job-queue bound without
-samples waits for an RTL change (both below).
+samples waits for an RTL change (both below). A sixth proof covers the word
+synchronizer, whose restart after a reset is easy to get wrong in the same way
+as the FIFO's.
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
 the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
@@ -370,6 +372,45 @@ The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
 model abc pdr also did not finish within 20 minutes on the READ_FAST task, so
 it is not part of ``make formal``.
+
+Word synchronizer (req_ack)
+---------------------------
+
+gnl_sync_req_ack is read with WIDTH = 2 under the same edge model as the
+FIFO, with both clocks and both resets free. A proof model of gnl_sync_bit
+(formal/req_ack/gnl_sync_bit_skew.sv) replaces the real one. At any edge
+where its input differs from its first flop, that flop may keep its old value
+once, so two levels that change at one edge can be seen one edge apart, and
+a short pulse can be seen or missed.
+
+The harness tags two accepted words as in fifo_order. It also counts rounds,
+where a round ends at a destination edge that follows at least one source
+edge, and starts the count again at any reset.
+
+=============================  ================================================================
+Assertion                      Meaning
+=============================  ================================================================
+a_written                      No delivered word comes from the unwritten holding register (11)
+a_first_once, a_second_once    A tagged word is delivered only after it was accepted, and once
+a_first_order                  The first tag is never delivered after the second
+a_second_after                 The second tag is delivered after the first, unless a reset came
+                               after the first was accepted or it was raised over an
+                               acknowledge still held high by a destination reset
+a_word_settled                 The holding register is not written between the destination
+                               edge before a take and the take itself
+a_restart_ends                 Both restarts have ended 72 rounds after the last reset
+a_word_ends                    ``o_src_busy`` is low 18 rounds after the last accepted word,
+                               once 90 rounds have passed since the last reset
+=============================  ================================================================
+
+The prove task runs abc pdr and proves all of them unbounded. The cover task
+reaches a second tag delivered after the first and one delivered after the
+first was lost. The proof fails, as it should, on copies of the RTL with two
+beats instead of eight, with an acknowledge that resets low or that follows
+the request during a destination restart, and with a beat that toggles
+without waiting for its echo (the restart bound then fails, because a fast
+side can toggle the beat twice between two edges of the other side). The
+handshake before the restart was added fails a_word_settled.
 
 Results
 -------

@@ -460,15 +460,17 @@ never started from its RAM, and its fetch bound was checked on those slots
 too. The front-end testbench logged the FIFO run flag, the AGC word and the
 status before its first reset. Testbenches now log nothing before reset.
 
-With these changes every test of ``dv/top`` and ``dv/unit`` passes in the
+With these changes every test of ``dv/top`` and ``dv/unit`` passed in the
 second simulator except ``lib_req_ack_slow_to_fast``. There, the assertion
-``a_src_valid_not_busy`` of gnl_sync_req_ack fires about 37 ns after a
+``a_src_valid_not_busy`` of gnl_sync_req_ack fired about 37 ns after a
 destination reset. The random sequence differs between the two simulators,
-and this one holds a case that the Verilator run does not reach: after the
-destination reset, a request that is still high is taken again, its
-acknowledge raises ``o_src_busy`` in the cycle in which the source offers its
-next word, and the word is refused. The testbench retries it, so no word is
-lost in the test.
+and this one held a case that the Verilator run did not reach: after the
+destination reset, a request that was still high was taken again and its
+acknowledge raised ``o_src_busy`` in the cycle in which the source offered
+its next word. This was a fault of the synchronizer, not of the testbench, and
+the same stale request also delivered words twice. The synchronizer now runs
+a restart after each reset (see ``doc/spec/lib.rst``). After the change the
+``lib_req_ack`` and ``fe`` tests pass in both simulators.
 
 Open cases
 ----------

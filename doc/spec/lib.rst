@@ -148,18 +148,43 @@ Word synchronizer
 ``gnl_sync_req_ack`` carries a WIDTH-bit word from ``i_src_clk`` to
 ``i_dst_clk`` with a four-phase handshake, so the destination always sees a
 whole word. The source loads ``i_src_data`` into a holding register when
-``i_src_valid`` is high and ``o_src_busy`` is low, and raises its request. The
-destination synchronizes the request through two flops, loads the held word
-into ``o_dst_data`` on its rising edge and pulses ``o_dst_valid`` for one cycle.
-Its registered request is the acknowledge. The source drops its request when
-the acknowledge arrives, and ``o_src_busy`` falls when the acknowledge has
-fallen again. ``i_src_valid`` must not be raised while ``o_src_busy`` is high,
-and an assertion checks this. ``o_dst_data`` changes only with
-``o_dst_valid`` or a destination reset, which clears it.
+``i_src_valid`` is high and ``o_src_busy`` is low, and raises its request once
+it sees the acknowledge low. The destination synchronizes the request through
+two flops, loads the held word into ``o_dst_data`` on its rising edge and
+pulses ``o_dst_valid`` for one cycle. Its registered request is the
+acknowledge. The source drops its request when the acknowledge arrives, and
+``o_src_busy`` falls in the same cycle. A word accepted while the acknowledge
+is still high waits in the holding register until the acknowledge has fallen.
 
-A round trip takes about two destination edges and two source edges for each
-phase. A source that wants to send continuously can tie ``i_src_valid`` to
-``!o_src_busy``, which is what gnl_fe does with the AGC words.
+``i_src_valid`` must not be raised while ``o_src_busy`` is high, and an
+assertion checks this. ``o_src_busy`` rises only in the cycle after an
+accepted word or during a source reset and restart, never on its own, so a
+source may tie ``i_src_valid`` to ``!o_src_busy`` (gnl_fe does this with the
+AGC words). ``o_dst_data`` changes only with ``o_dst_valid`` or a destination
+reset, which clears it.
+
+In normal operation a word takes three destination edges from the request to
+``o_dst_valid``. With a word offered in every free cycle, a 2.036 ns source
+and a 24.44 ns destination move one word every six destination edges
+(148 ns).
+
+Restart after a reset
+~~~~~~~~~~~~~~~~~~~~~
+
+A level that is still high from before a reset must never be taken for a new
+request or a new acknowledge. Each side therefore comes out of reset in a
+restart. It raises a restart level to the other side, which answers with a
+beat. The beat toggles only after its previous toggle has come back as an
+echo, so a fast side cannot toggle it twice between two edges of a slow one.
+The restart ends after eight beat changes. Each change after the first shows
+at least one more edge of the other side after the reset, and five such
+edges are enough to flush every synchronizer between the two sides.
+
+During a source restart ``o_src_busy`` is high and the request is low. During
+a destination restart the acknowledge is held high, so the source raises no
+new request and drops one that is still high. When the destination restart
+ends, the acknowledge follows the request again, so a request that is still
+high is treated as already answered and its word is not taken a second time.
 
 .. list-table::
    :header-rows: 1
@@ -167,9 +192,22 @@ phase. A source that wants to send continuously can tie ``i_src_valid`` to
    * - Reset
      - Effect on a word in flight
    * - source alone
-     - The word is delivered whole or not at all. The holding register has no reset, so it cannot change under the destination. After the reset the source stays busy until it has seen the acknowledge low, because the acknowledge synchronizer resets to one.
+     - The word is delivered whole or not at all. The holding register has no reset and does not change until the restart has ended, so a destination that saw the request just before the reset still takes the old word. ``o_src_busy`` stays high until the restart ends.
    * - destination alone
-     - ``o_dst_data`` clears. If the source has not yet seen the acknowledge, the destination takes the same word again after its reset. The reset can also split one acknowledge into two, so ``o_src_busy`` can rise once with no request pending, and a word offered in that cycle is refused and must be offered again (gnl_fe does). This breaks the ``a_src_valid_not_busy`` check of ``lib_req_ack_slow_to_fast`` in the four-state simulator and is listed as a known issue.
+     - ``o_dst_data`` clears. A word whose request is high at the reset may be lost, even if the destination had not taken it yet. A word raised by the source in the two or three source edges before it sees the held acknowledge can be lost too. No word is delivered twice. A word accepted during the restart waits in the holding register and is delivered after it.
+   * - both
+     - Both restarts run at once and end after the later one.
+
+A stopped clock on one side delays the other side's restart until it runs
+again, and no side waits for a level that the other side needs it to change
+first, so the handshake cannot deadlock.
+
+Assertions check the source rules above, that ``o_src_busy`` never rises
+without an accepted word, that the held word is stable while it is offered,
+that the request is raised only over a low acknowledge outside a restart and
+is held until its acknowledge, that ``o_dst_valid`` is a single-cycle pulse
+on a rising request, that ``o_dst_data`` is stable without it, and that the
+acknowledge stays high through a destination restart.
 
 Asynchronous FIFO
 -----------------
@@ -309,6 +347,16 @@ Verification
      - 1,500 words from a 2.036 ns clock to a 24.44 ns clock with eight resets.
    * - lib_req_ack_slow_to_fast
      - 4,000 words from a 9.1 ns clock to a 2.3 ns clock with eight resets.
+   * - lib_req_ack_dst_reset_dup
+     - The same clocks with forty resets (seed 2). The earlier handshake delivered a word twice here, because a destination reset let it take a request that was still high again.
+   * - lib_req_ack_src_resets
+     - 2,000 words from a 2.3 ns clock to a 9.1 ns clock with forty source resets.
+   * - lib_req_ack_dst_resets_stall
+     - 800 words from a 24.44 ns clock to a 2.036 ns clock with forty destination resets, the source clock stopped across about half of them.
+   * - lib_req_ack_mixed_stall_dense
+     - 800 words from a 2.036 ns clock to a 24.44 ns clock, forty resets of a random side with the other clock stopped across about half of them, and a word offered in every free cycle.
+   * - lib_req_ack_near_equal
+     - 2,000 words between a 10 ns and a 10.01 ns clock, with the same random resets, stops and offers.
 
 The FIFO scoreboard tags every accepted word with its write segment (the
 stretch between two handshakes). Each pop must be the next accepted word of
@@ -318,8 +366,11 @@ pulse or a read reset, and its first pop must be its first accepted word. A
 drop is accepted only when the scoreboard itself holds 16 entries of the
 segment, allowing for pops still crossing to the write side. The word
 synchronizer scoreboard requires every received word to equal a sent one, in
-order, with gaps only after a source reset and repeats only after a
-destination reset.
+order, and never twice. A word may be missing only if a reset of either side
+began after it was accepted, or it was accepted before four edges of each
+clock had passed since the end of a reset. The testbench can reset one side
+or a random side, stop the other clock across the reset (``+stall``) and
+offer a word in a chosen share of the free cycles (``+offer_pct``).
 
 The tests in ``dv/macros/tests.txt`` build with ``GNL_ASAP7_MACROS`` and the
 macro models, so the RAMs above 4,096 bits run on the macro path. Each one
