@@ -163,10 +163,9 @@ source may tie ``i_src_valid`` to ``!o_src_busy`` (gnl_fe does this with the
 AGC words). ``o_dst_data`` changes only with ``o_dst_valid`` or a destination
 reset, which clears it.
 
-In normal operation a word takes three destination edges from the request to
-``o_dst_valid``. With a word offered in every free cycle, a 2.036 ns source
-and a 24.44 ns destination move one word every six destination edges
-(148 ns).
+In normal operation a word reaches ``o_dst_valid`` three destination edges
+after its request rises, and a full handshake takes about three edges of each
+clock per phase.
 
 Restart after a reset
 ~~~~~~~~~~~~~~~~~~~~~
