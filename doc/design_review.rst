@@ -361,12 +361,15 @@ Code review of the RTL
      - Tests added, each with an access in the first cycle after the reset.
      - ``dec_reset``, ``code_reset``, ``acq_l8_reset``
    * - C22
-     - After a destination reset gnl_sync_req_ack raises its busy flag with no
-       request pending, so a word offered in that cycle is refused and the
-       interface assertion fires. gnl_fe retries the word.
+     - After a destination reset gnl_sync_req_ack raised its busy flag with no
+       word pending, so an offered word was refused and the interface
+       assertion fired in the second simulator.
      - low
-     - None yet.
-     - ``lib_req_ack_slow_to_fast`` in ``make test-sim2`` (fails)
+     - Each reset starts a restart that waits for eight echoed beats of the
+       other side. The destination holds its acknowledge high through its
+       restart, and busy rises only after an accepted word.
+     - ``lib_req_ack_slow_to_fast`` in ``make test-sim2``, formal ``req_ack``
+       prove task
    * - C23
      - L1 bit sync is never declared when the data edge falls on histogram bin
        7 or 15, whose counters reach the sign bit of their state word.
@@ -409,3 +412,15 @@ Code review of the RTL
        low since its own request, without deadlocking against a read side that
        still holds its acknowledge.
      - ``fsva_fifo_stale_ack``, ``fifo_order_free`` (both fail)
+   * - C28
+     - A destination reset on the edge that delivered a word let the
+       destination take the still-high request again, so the word came out
+       twice (word 779 with 40 resets, seed 2). Source resets alone also
+       doubled words, and with free clocks the holding register could change
+       while the destination took it.
+     - high
+     - The restart of C22, and the request now falls only on the acknowledge.
+       A word in flight at a destination reset may be lost, never doubled.
+     - ``lib_req_ack_dst_reset_dup``, ``lib_req_ack_src_resets``,
+       ``lib_req_ack_dst_resets_stall``, ``lib_req_ack_mixed_stall_dense``,
+       ``lib_req_ack_near_equal``, formal ``req_ack`` prove and cover tasks

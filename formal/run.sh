@@ -25,6 +25,8 @@ proofs=(
   "meas_epoch meas_epoch trk"
   "meas_epoch meas_epoch trk_cover"
   "nco_epoch nco_epoch prove"
+  "req_ack req_ack prove"
+  "req_ack req_ack cover"
 )
 
 # Optional selection by folder or by folder_task
