@@ -5,7 +5,7 @@ module tb_sva_fifo;
   localparam int unsigned WIDTH = 16;
   localparam int unsigned INDEX_W = 10;
   localparam int unsigned SEG_W = WIDTH - INDEX_W;
-  localparam logic [1:0] RD_RUN = 2'd2;
+  localparam logic [1:0] RD_RUN = 2'd3;
 
   int unsigned wr_period = 10000;
   int unsigned rd_period = 7300;
