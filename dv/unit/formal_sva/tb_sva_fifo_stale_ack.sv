@@ -109,8 +109,12 @@ module tb_sva_fifo_stale_ack;
     // Both clocks run and the read side pops
     repeat (20) step(1, 1, 1, 1, 0, 1);
 
+    // Then words flow again, so the run also shows the FIFO recovered
+    repeat (60) step(1, 1, 1, 1, 1, 1);
+    repeat (20) step(1, 1, 1, 1, 0, 1);
+
     $display("%0d words accepted, %0d popped", pushed, popped);
-    if (errors != 0 || popped > pushed) $display("TEST FAILED");
+    if (errors != 0 || popped > pushed || popped == 0) $display("TEST FAILED");
     else $display("TEST PASSED");
     $finish;
   end
