@@ -221,9 +221,41 @@ Reset handshake
 
 The FIFO is always reset as a whole. Resetting one pointer alone would leave
 the other side computing a wrong fill level (write pointer at 0, read pointer
-at 9, 23 entries) and reading stale words. The two sides therefore run a
-request and acknowledge on three levels: ``wr_req`` from the write side, and
-``rd_req`` and ``rd_ack`` from the read side.
+at 9, 23 entries) and reading stale words. We let the write side own every
+pointer clear. Each clear flips a toggle bit, and the read side clears its own
+pointer when it sees the toggle move and echoes the new value back. The write
+side starts accepting words only when its latest toggle has come back. Two
+levels complete the handshake: ``wr_req`` is high from every write pointer
+clear until the write side runs again, and ``rd_req`` is high from a read
+reset until the read side has answered a toggle sent after that reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+     - Flops on the other side
+   * - ``wr_req``
+     - write
+     - The write side is not running, and its pointer may have been cleared.
+     - 2
+   * - ``wr_toggle``
+     - write
+     - Flips at every write pointer clear.
+     - 3
+   * - ``rd_req``
+     - read
+     - The read side was reset and waits for a toggle sent after the reset.
+     - 2, and one more flop for closing the handshake
+   * - ``rd_echo``
+     - read
+     - The last toggle value the read side has seen.
+     - 3
+   * - Gray pointers
+     - both
+     - Write and read position.
+     - 3
 
 .. list-table::
    :header-rows: 1
@@ -233,44 +265,81 @@ request and acknowledge on three levels: ``wr_req`` from the write side, and
      - Behaviour
      - Leaves when
    * - write
+     - WR_SETTLE
+     - Entered on a write reset. Pointer is 0 and ``wr_req`` is high.
+     - Four edges have passed. The toggle is then set to the inverse of the echo, so a request is pending.
+   * - write
      - WR_REQ
-     - Pointer is 0, ``wr_req`` high, no word accepted.
-     - ``rd_ack`` is seen high.
+     - Pointer is 0 and ``wr_req`` is high.
+     - The echo equals the toggle with ``rd_req`` seen low. If the echo equals the toggle while ``rd_req`` is seen high, the toggle is flipped once more and the state is kept.
    * - write
      - WR_RELEASE
-     - ``wr_req`` low, no word accepted.
-     - ``rd_ack`` is seen low.
+     - A second look at the same condition, one edge later.
+     - The condition still holds. After a write reset one more round is run first (the toggle flips and the state goes back to WR_REQ), otherwise the write side runs. If the condition no longer holds, back to WR_REQ.
    * - write
      - WR_RUN
-     - Words accepted.
-     - ``rd_req`` is seen high, which clears the pointer and returns to WR_REQ.
+     - Words accepted, ``wr_req`` low.
+     - ``rd_req`` is seen high, which clears the pointer, flips the toggle and goes to WR_REQ.
+   * - read
+     - RD_SETTLE
+     - Entered on a read reset. Pointer is 0 and ``rd_req`` is high.
+     - Four edges have passed. The toggle seen then becomes the echo, the starting value.
    * - read
      - RD_WAIT
-     - Pointer is 0, ``rd_req`` high, nothing offered.
-     - ``wr_req`` is seen high.
+     - Pointer is 0 and ``rd_req`` is high.
+     - The toggle differs from the echo while ``wr_req`` is seen high. The echo takes the toggle and ``rd_req`` falls.
    * - read
      - RD_ACK
-     - Pointer is 0, ``rd_ack`` high, nothing offered.
-     - ``wr_req`` is seen low.
+     - Pointer is 0, nothing offered. A further toggle is echoed at once.
+     - ``wr_req`` is seen low with no toggle pending.
    * - read
      - RD_RUN
      - Entries offered.
-     - ``wr_req`` is seen high, which clears the pointer and goes to RD_ACK.
+     - A toggle arrives while ``wr_req`` is seen high, which clears the pointer, echoes the toggle and goes to RD_ACK.
 
-A write reset enters WR_REQ and a read reset enters RD_WAIT. A read reset
-therefore reaches the write side through ``rd_req``, which stays high until
-the write side has answered, so even a one-cycle read reset is never missed.
-The write side discards every word until both sides are out of reset and the
-handshake has closed. Neither side moves a word while its own reset is
-asserted, and ``o_wr_ready`` and ``o_rd_valid`` are gated by the reset inputs
-so even the first cycle of a reset transfers nothing.
+In normal operation only the read side is reset now and then. Take a core
+reset while samples flow. The read side raises ``rd_req`` and clears its
+pointer, the write side sees the request, clears its pointer, flips the
+toggle and raises ``wr_req``. The read side echoes the toggle and drops
+``rd_req``, the write side sees the echo twice and drops ``wr_req``, and the
+read side then runs again. Words offered from the write side's clear until
+then are dropped without the lost bit.
 
-Each side clears its Gray pointer in the same cycle as it raises its request,
-which is the only time a pointer moves by more than one bit. The pointers pass
-through three synchronizer flops and the request levels through two, and each
-side gates its port with the synchronized request of the other side. A pointer
-cleared by a reset is therefore never used before the request that explains
-it.
+The rules below are what make the handshake safe when resets and clock
+stalls meet it in the middle. The earlier design closed the handshake on an
+acknowledge level. A read reset in mid-handshake could then end that level
+early and let the write side run while the read side was still to clear, and
+a later write reset could be closed by the stale level while the read clock
+was stopped, so the read side missed the clear and read entries that were
+never written.
+
+* The write side runs only on the echo of its latest toggle, seen on two
+  successive edges with ``rd_req`` low both in its two-flop view and in a view
+  delayed to the echo's age. An echo from an earlier handshake, or one cut
+  short by a read reset, therefore never starts it.
+* After a write reset the first echo may still belong to a toggle sent before
+  the reset, so the write side runs one more round. Its toggle leaves with no
+  other toggle in flight.
+* The read side answers a toggle, clearing its pointer, only while ``wr_req``
+  is seen high. Every real request raises ``wr_req`` no later than the
+  toggle, so a toggle that arrives with ``wr_req`` seen low is a late copy of
+  one already answered. The read side echoes it without clearing its pointer.
+* After a reset each side waits four edges before it uses what it sees of the
+  other side. Three refill the synchronizer, and the fourth skips a first
+  sample that may still resolve to the value from before the reset.
+* Every synchronized change may resolve one edge late, so two signals changed
+  at one edge can be seen one edge apart. The pointers, the toggle and the
+  echo take one flop more than the levels. A pointer that jumps to zero is
+  therefore never used before the level that announces it (``wr_req`` on the
+  read side, ``rd_req`` on the write side), and the second look in
+  WR_RELEASE also covers a read pointer clear that leaves with the echo but
+  resolves one edge late.
+
+Neither side holds a level while it waits for the other to drop one, so the
+handshake cannot lock up. A toggle flipped again in WR_REQ needs ``rd_req``
+seen high with the echo in place, which happens only when the read side took
+the current toggle as its starting value after its own reset, or while its
+answer is still on the way, so extra rounds happen only around a read reset.
 
 .. list-table::
    :header-rows: 1
@@ -278,16 +347,25 @@ it.
    * - Reset
      - What the FIFO does
    * - write side alone
-     - Entries still in the FIFO may be read until the read side sees ``wr_req``, then the read side clears its pointer. All words the write side offers until the handshake closes are dropped without the lost bit. ``o_rd_restart`` pulses when the read side goes back to RD_RUN.
+     - Entries still in the FIFO may be read until the read side sees ``wr_req``. The read side clears its pointer when the new toggle arrives. All words the write side offers until the handshake closes are dropped without the lost bit. ``o_rd_restart`` pulses when the read side goes back to RD_RUN.
    * - read side alone
      - The write side sees ``rd_req``, clears its pointer and drops every word until the handshake closes. Entries not yet read are lost. ``o_rd_restart`` does not pulse, because the reader was reset anyway.
    * - both
-     - Same as a read reset.
+     - Same as a write reset, except that ``o_rd_restart`` does not pulse.
+
+Neither side moves a word while its own reset is asserted, and
+``o_wr_ready`` and ``o_rd_valid`` are gated by the reset inputs, so even the
+first cycle of a reset transfers nothing.
 
 Assertions check that the fill level never exceeds 16 on either side, that
 no pop happens when empty and no push when full, that each Gray pointer moves
 by at most one bit per cycle outside a reset, and that no port transfers
-during the handshake.
+during the handshake. They also check the handshake itself: the request
+levels match the states, both pointers stay at 0 outside a run, the toggle
+moves only while ``wr_req`` is high, the write side runs only after two
+looks at its echoed toggle, ``rd_req`` falls only on a new toggle with
+``wr_req`` seen high, every toggle so answered clears the read pointer, and
+nothing is offered while a toggle or ``wr_req`` is pending.
 
 Verification
 ------------
@@ -305,6 +383,8 @@ Verification
      - Thirty resets in mid-traffic, a third each of the write side, the read side and both.
    * - lib_fifo_rd_fast_resets
      - Read clock twelve times the write clock, thirty resets.
+   * - lib_fifo_reset_race
+     - 2,000 cases with hand-placed edges. Each resets the read side for one edge around its answer while the edges of the two clocks interleave at random, pushes a few words once the write side runs, then resets the write side with the read clock stopped for up to eight write edges. Popped words must be accepted ones, each at most once and in order.
    * - lib_req_ack_core_to_sample
      - 1,500 words from a 2.036 ns clock to a 24.44 ns clock with eight resets.
    * - lib_req_ack_slow_to_fast
