@@ -3,8 +3,8 @@ Formal proofs
 
 We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
-Four of them are proved unbounded. The FIFO property is not proved, and its
-check with free clocks finds an RTL fault. The job-queue bound without
+Four of them are proved unbounded. The FIFO property is checked to a
+bounded depth only. The job-queue bound without
 samples waits for an RTL change (both below).
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
@@ -330,46 +330,61 @@ a_drop_full                   No word is dropped while the write side has seen t
                               popped and fewer than 16 words were accepted after it
 ============================  =================================================================
 
-With free clocks the bounded check (free task) fails at step 18. A read reset
-in RD_ACK makes the write side sample rd_ack high, low and high again, so it
-reaches WR_RUN while the read side is back in RD_ACK. A write reset then
-finds rd_ack still high and drops wr_req after three write edges, while the
-read clock makes no edge. The read side never sees the request, keeps its
-pointer, takes the cleared write pointer as 31 entries and pops an entry that
-was never written. fsva_fifo_stale_ack replays this trace in simulation, where
-the RTL assertion a_rd_no_overflow fires. The cause is that WR_REQ accepts an
-acknowledge that is already high, one that belongs to an earlier handshake.
+The free task leaves both clocks free. The skew task does the same with a
+proof model of the synchronizer (formal/fifo_order/sync_skew.sv) in place of
+gnl_sync_bit, whose first flop may take a change made in the step just
+before an edge one edge late. Every synchronized bit, pointer bits included,
+may do so on its own, so two signals changed at one edge of one side can be
+seen one edge apart by the other side. The flop that chooses is left
+undriven and the script's ``setundef -anyseq`` makes it a free input. The bmc
+task assumes READ_FAST, which gnl_fe guarantees (a 40.92 MHz write clock and
+a 491.04 MHz read clock): a read edge comes after every write edge and before
+or with the next one. The prove task runs k-induction under the same
+assumption.
 
-The fault needs the read clock to stall for three write edges. gnl_fe writes
-at the 40.92 MHz sample clock and reads at the 491.04 MHz core clock, so the
-prove and bmc tasks assume READ_FAST: a read edge comes after every write
-edge and before or with the next one. The ratio between the clocks is free
-otherwise. Under this assumption the bounded check passes to 24 steps, at
-most 24 edges of either clock. That reaches a full handshake and a few
-accepted words, but neither a full FIFO nor a pointer wrap, which need about
-26 and 42 steps, so it is not a proof.
+With the earlier acknowledge handshake the free task failed at step 18. A
+read reset in RD_ACK let the write side enter WR_RUN while the read side was
+back in RD_ACK, a later write reset was closed by the stale acknowledge
+while the read clock made no edge, and the read side popped an entry that
+was never written. fsva_fifo_stale_ack replays this trace edge by edge. The
+toggle handshake described in the specification replaced it. The skew task
+also failed on early versions of the new handshake, in which an old echo or a
+synchronizer still settling after a reset closed a handshake early (at steps
+15 to 26). The rules given in the specification close those cases.
 
-The prove task runs k-induction (depth 8) with helper invariants h_* and
-does not close yet. The helpers tie the harness counts to the RTL pointers,
-give each synchronizer chain a ghost copy of what the other side was doing
-when each stage was sampled (segment number, state, tag flags, validity),
-record read resets since each write-side sample, and bound what each side
-may read or overwrite. The open cases mix the time order of the two chains:
-the write side's samples of the read state and the read side's samples of
-the write state must agree on which handshake step came first, and the
-helpers do not say so yet. A bounded run of the helpers themselves (22
-steps) showed that even with READ_FAST the write side can enter WR_RUN on
-the acknowledge drop of a read reset in RD_ACK (the first half of the fault
-above). In WR_RUN its view then need not hold any sample of a read run, and
-the read side may still run an older segment, so those two helpers were
-dropped. The remaining helpers pass that bounded run. Until they close, the
-FIFO property is not proved, and the prove task reports UNKNOWN, which
-fails.
+The handshake now takes longer. With both clocks free, cover statements on a
+scratch copy of the harness (not part of ``make formal``) first reach a push
+at step 17, a pop at step 21, a dropped word at a full FIFO at step 33, the
+32nd push, which wraps the write pointer, at step 48 and the read pointer
+wrap at step 52. Under READ_FAST the first push and pop come at the same
+steps, and no full FIFO was reached within 49 steps. Each step past about 26
+roughly doubles the solver time with both clocks free (step 29 alone took
+four minutes), so the tasks stop short of these depths.
+
+=========  ============  ============================================================
+Task       Depth         What it reaches
+=========  ============  ============================================================
+free       26 steps      Both resets, the handshake with its extra round after the
+                         write reset, the first push (step 17) and the first pop
+                         (step 21), with resets anywhere
+skew       28 steps      The same with late synchronizer samples
+bmc        24 steps      The same with the read clock at least as fast as the write
+                         clock
+prove      k = 8         Unknown, because the induction has no helper invariants
+=========  ============  ============================================================
+
+The helper invariants of the prove task described the acknowledge
+handshake, and they were removed with it. Until helpers for the toggle
+handshake are written, the prove task reports UNKNOWN, which fails, and the
+FIFO property holds only to the depths above. A full FIFO and a pointer wrap
+are covered by simulation (lib_fifo_overflow, fsva_fifo_wr_fast and the
+other FIFO tests) but not by a proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
 model abc pdr also did not finish within 20 minutes on the READ_FAST task, so
-it is not part of ``make formal``.
+it is not part of ``make formal``. abc bmc3 was tried on the skew task and
+was no faster than smtbmc (step 29 after 344 s).
 
 Results
 -------
@@ -377,14 +392,18 @@ Results
 The figures come from the ``make formal`` step of one run of ``.ci/run`` on a
 fresh clone (FORMAL_JOBS = 3, each proof limited to 600 s) with yosys 0.69 and
 SBY 0.68 on an 8-core machine that was also running other jobs. The time
-column is wall-clock time.
+column is wall-clock time. The fifo_order rows are from a later run of
+``formal/run.sh fifo_order`` alone (FORMAL_JOBS = 2) on the same kind of
+machine, also loaded, and the skew row from SymbiYosys run directly, because
+``formal/run.sh`` does not list that task yet.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
 fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 3 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 114 s
-fifo_order   free          WIDTH 2, 16 words       smtbmc yices     20 steps    fail at step 18, 10 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 28 s
+fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 71 s
+fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 35 s
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 23 s
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 34 s
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 9 s
@@ -402,14 +421,15 @@ nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   
 ===========  ============  ======================  ===============  ==========  ==================
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
-4 with helper invariants, so they hold at every depth. The FIFO bounded check
-covers a full handshake and a few words, but neither a full FIFO (about 26
-steps) nor a pointer wrap (about 42), so it is evidence and not a proof.
+4 with helper invariants, so they hold at every depth. The FIFO bounded checks
+cover resets, the full handshake and a few words, but neither a full FIFO
+(step 33 with free clocks) nor a pointer wrap (step 48), so they are evidence
+and not a proof.
 
-Three tasks fail and are listed in ``dv/known_failures.txt``, which
+Two tasks fail and are listed in ``dv/known_failures.txt``, which
 ``formal/run.sh`` reads so that they print as KNOWN and do not fail the run.
-They are the FIFO induction that does not close, the FIFO fault with free
-clocks (Weaknesses), and the job-queue bound with the core-clock wait bound,
+They are the FIFO induction, which has no helper invariants for the toggle
+handshake yet, and the job-queue bound with the core-clock wait bound,
 which abc pdr did not close in 600 s and which now gets 300 s. So the job
 queue is proved to end every accepted job in exactly one record, and to do so
 within a bound while sample ticks keep coming, but the bound that holds when
@@ -459,8 +479,9 @@ fsva_fifo_rd_fast        gnl_async_fifo            Words in order within the seg
 fsva_fifo_wr_fast        gnl_async_fifo            The same with the write clock faster than the
                                                    read clock (7 ns and 10.3 ns), so the FIFO
                                                    fills (17,846 pops, 11,472 words dropped)
-fsva_fifo_stale_ack      gnl_async_fifo            The free-clock trace of fifo_order, edge by
-                                                   edge: pops never outnumber accepted words
+fsva_fifo_stale_ack      gnl_async_fifo            The free-clock trace that broke the earlier
+                                                   handshake, edge by edge, then traffic on both
+                                                   clocks: pops never outnumber accepted words
 fsva_jobq_end            gnl_time_jobq             Record only for a held entry, record ends the
                                                    entry, entry ends only with its record,
                                                    100-cycle bound with samples running
@@ -480,7 +501,7 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
                                                    pair (291 commits, 955 falling wraps)
 =======================  ========================  ================================================
 
-fsva_fifo_stale_ack fails (see Weaknesses). Every other test passes.
+Every test passes.
 
 fsva_meas_refused_epoch was also run once by hand against two of the planted
 faults of the epoch latch. It fails on a_epoch_ends when a refused band is
@@ -490,11 +511,10 @@ abandoned epoch (with the time base's own assertion on this taken out).
 Weaknesses
 ----------
 
-Stale acknowledge in the FIFO handshake
-  WR_REQ leaves on rd_ack high without first seeing it low, so after a read
-  reset in RD_ACK, or a write reset while the read side is still in RD_ACK,
-  a stale acknowledge can close the request within three write edges. If
-  the read clock makes no edge in that time, the read side misses the
-  request and reads entries that were never written (fifo_order, free task,
-  and fsva_fifo_stale_ack). It needs the read clock to stall while the write
-  clock runs, which gnl_fe does not do while the core clock runs.
+FIFO proof is bounded
+  The FIFO property holds to 26 steps with free clocks, to 28 with late
+  synchronizer samples, and to 24 steps with the read clock at least as fast
+  as the write clock. That covers resets and a complete handshake but not a
+  full FIFO (33 steps) or a pointer wrap (48 steps), which only the
+  simulation tests reach. The induction needs helper invariants for the
+  toggle handshake, which are not written yet.

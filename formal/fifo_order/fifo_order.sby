@@ -2,6 +2,7 @@
 prove rd
 bmc rd
 free
+skew
 
 [options]
 prove: mode prove
@@ -9,16 +10,19 @@ prove: depth 8
 bmc: mode bmc
 bmc: depth 24
 free: mode bmc
-free: depth 20
+free: depth 26
+skew: mode bmc
+skew: depth 28
 multiclock on
 
 [engines]
 smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DREAD_FAST -DHELPERS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-bmc: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+rd: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+skew: read_slang -DSYNTHESIS sync_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+skew: setundef -undriven -anyseq
 proc
 dffunmap
 techmap -map clock_tick.v
@@ -30,3 +34,4 @@ prep -top gnl_fifo_order_check
 ../../rtl/lib/gnl_async_fifo.sv
 gnl_fifo_order_check.sv
 clock_tick.v
+sync_skew.sv
