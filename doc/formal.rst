@@ -336,7 +336,9 @@ gnl_sync_bit, whose first flop may take a change made in the step just
 before an edge one edge late. Every synchronized bit, pointer bits included,
 may do so on its own, so two signals changed at one edge of one side can be
 seen one edge apart by the other side. The flop that chooses is left
-undriven and the script's ``setundef -anyseq`` makes it a free input. The bmc
+undriven and the script's ``setundef -anyseq`` makes it a free input. The
+traffic task leaves both clocks free but allows no reset after the first
+one, which keeps the search small enough to reach a full FIFO. The bmc
 task assumes READ_FAST, which gnl_fe guarantees (a 40.92 MHz write clock and
 a 491.04 MHz read clock): a read edge comes after every write edge and before
 or with the next one. The prove task runs k-induction under the same
@@ -359,7 +361,10 @@ at step 17, a pop at step 21, a dropped word at a full FIFO at step 33, the
 wrap at step 52. Under READ_FAST the first push and pop come at the same
 steps, and no full FIFO was reached within 49 steps. Each step past about 26
 roughly doubles the solver time with both clocks free (step 29 alone took
-four minutes), so the tasks stop short of these depths.
+four minutes), so the tasks with free resets stop short of these depths.
+Without resets after the first one the time grows more slowly. The traffic
+task runs to 34 steps, and a run to 40 steps took 11 minutes outside
+``make formal``, still short of a pointer wrap.
 
 =========  ============  ============================================================
 Task       Depth         What it reaches
@@ -368,6 +373,8 @@ free       26 steps      Both resets, the handshake with its extra round after t
                          write reset, the first push (step 17) and the first pop
                          (step 21), with resets anywhere
 skew       28 steps      The same with late synchronizer samples
+traffic    34 steps      One reset at the start, the handshake and a full FIFO with
+                         a dropped word (step 33)
 bmc        24 steps      The same with the read clock at least as fast as the write
                          clock
 prove      k = 8         Unknown, because the induction has no helper invariants
@@ -376,9 +383,9 @@ prove      k = 8         Unknown, because the induction has no helper invariants
 The helper invariants of the prove task described the acknowledge
 handshake, and they were removed with it. Until helpers for the toggle
 handshake are written, the prove task reports UNKNOWN, which fails, and the
-FIFO property holds only to the depths above. A full FIFO and a pointer wrap
-are covered by simulation (lib_fifo_overflow, fsva_fifo_wr_fast and the
-other FIFO tests) but not by a proof.
+FIFO property holds only to the depths above. A pointer wrap, and a full
+FIFO with resets in traffic, are covered by simulation (lib_fifo_overflow,
+fsva_fifo_wr_fast and the other FIFO tests) but not by a proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
@@ -394,8 +401,8 @@ fresh clone (FORMAL_JOBS = 3, each proof limited to 600 s) with yosys 0.69 and
 SBY 0.68 on an 8-core machine that was also running other jobs. The time
 column is wall-clock time. The fifo_order rows are from a later run of
 ``formal/run.sh fifo_order`` alone (FORMAL_JOBS = 2) on the same kind of
-machine, also loaded, and the skew row from SymbiYosys run directly, because
-``formal/run.sh`` does not list that task yet.
+machine, also loaded, and the skew and traffic rows from SymbiYosys run
+directly, because ``formal/run.sh`` does not list those tasks yet.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
@@ -404,6 +411,7 @@ fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       
 fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 28 s
 fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 71 s
 fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 35 s
+fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 58 s
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 23 s
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 34 s
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 9 s
@@ -422,8 +430,8 @@ nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
 4 with helper invariants, so they hold at every depth. The FIFO bounded checks
-cover resets, the full handshake and a few words, but neither a full FIFO
-(step 33 with free clocks) nor a pointer wrap (step 48), so they are evidence
+cover resets, the full handshake and a few words, and without later resets a
+full FIFO (step 33), but not a pointer wrap (step 48), so they are evidence
 and not a proof.
 
 Two tasks fail and are listed in ``dv/known_failures.txt``, which
@@ -513,8 +521,9 @@ Weaknesses
 
 FIFO proof is bounded
   The FIFO property holds to 26 steps with free clocks, to 28 with late
-  synchronizer samples, and to 24 steps with the read clock at least as fast
-  as the write clock. That covers resets and a complete handshake but not a
-  full FIFO (33 steps) or a pointer wrap (48 steps), which only the
-  simulation tests reach. The induction needs helper invariants for the
-  toggle handshake, which are not written yet.
+  synchronizer samples, to 24 steps with the read clock at least as fast as
+  the write clock, and to 34 steps with no reset after the first. That covers
+  resets, a complete handshake and, without later resets, a full FIFO, but
+  not a pointer wrap (48 steps), which only the simulation tests reach. The
+  induction needs helper invariants for the toggle handshake, which are not
+  written yet.

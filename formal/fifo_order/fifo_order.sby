@@ -3,6 +3,7 @@ prove rd
 bmc rd
 free
 skew
+traffic
 
 [options]
 prove: mode prove
@@ -13,6 +14,8 @@ free: mode bmc
 free: depth 26
 skew: mode bmc
 skew: depth 28
+traffic: mode bmc
+traffic: depth 34
 multiclock on
 
 [engines]
@@ -21,6 +24,7 @@ smtbmc yices
 [script]
 rd: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+traffic: read_slang -DSYNTHESIS -DONE_RESET gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 skew: read_slang -DSYNTHESIS sync_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 skew: setundef -undriven -anyseq
 proc

@@ -53,7 +53,7 @@ module gnl_fifo_order_check (
       .o_rd_restart (rd_restart)
   );
 
-  // Both sides start in reset
+  // Both sides start in reset, and with ONE_RESET they are never reset again
   logic wr_reset_seen = 1'b0;
   logic rd_reset_seen = 1'b0;
   logic started;
@@ -66,6 +66,9 @@ module gnl_fifo_order_check (
   always_comb begin
     if (!started) assume (!i_wr_rst_n && !i_rd_rst_n);
     assume (wr_tick || rd_tick);
+`ifdef ONE_RESET
+    if (started) assume (i_wr_rst_n && i_rd_rst_n);
+`endif
   end
 
   // Clock ratio. With READ_FAST a read edge comes after each write edge and
