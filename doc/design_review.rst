@@ -408,10 +408,13 @@ Code review of the RTL
        handshake, the read side never sees the reset and pops entries that were
        never written.
      - high
-     - None yet. The write side must not take an acknowledge it has not seen
-       low since its own request, without deadlocking against a read side that
-       still holds its acknowledge.
-     - ``fsva_fifo_stale_ack``, ``fifo_order_free`` (both fail)
+     - Every write pointer clear flips a toggle bit that the read side
+       echoes once it has cleared its own pointer. The write side runs only on
+       its latest toggle echoed on two edges with no read request, and after a
+       write reset runs one more round. The read side answers a toggle only
+       while it sees the write request high.
+     - ``lib_fifo_reset_race``, ``fsva_fifo_stale_ack``, formal
+       ``fifo_order`` free, skew and traffic tasks
    * - C28
      - A destination reset on the edge that delivered a word let the
        destination take the still-high request again, so the word came out

@@ -12,6 +12,8 @@ proofs=(
   "fifo_order fifo_order prove"
   "fifo_order fifo_order bmc"
   "fifo_order fifo_order free"
+  "fifo_order fifo_order skew"
+  "fifo_order fifo_order traffic"
   "trk_sched trk_sched prove"
   "trk_sched trk_sched bound"
   "trk_sched trk_sched cover"

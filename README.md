@@ -25,8 +25,7 @@ that writes result, measurement and correlation records into rings.
 Each item below is built and has tests that pass today (see `doc/verification.rst`).
 
 - Front end: two 4-bit complex ports, one asynchronous FIFO with a whole-FIFO
-  reset (with a known fault when the core clock stalls, see the known issues)
-  and a samples-lost marker, rounded DC removal, input histograms that skip
+  reset and a samples-lost marker, rounded DC removal, input histograms that skip
   blanked samples (or take all samples when a window is mostly blanked), AGC
   words carried whole to the sample clock, stuck and saturated ADC bit flags.
 - Interference mitigation per band: a pulse blanker with threshold and
@@ -149,8 +148,7 @@ found by a probe or by reasoning.
 | Loop normalization | The loops assume the requantizer's nominal noise level (7.87% of values in the outer levels). Blanking, or a level loop away from its target, changes the loop gains. |
 | L5 loop gains | The register defaults are L1 gains, so the host must write L5 gains before it starts or seeds an L5 channel. |
 | Seeded L5 start | The seed arithmetic is checked to 2e-5 L5 chip against a float reference (`loop_seed_l5`), but no test runs a seeded L5 channel through gnl_trk on L5 samples. |
-| FIFO reset handshake | The write side of gnl_async_fifo leaves its request on an acknowledge still high from an earlier handshake. If the read (core) clock makes no edge for three write edges across a write reset, the read side misses the reset and pops entries that were never written (`fsva_fifo_stale_ack` and the proof task `fifo_order_free` fail). gnl_fe never stalls the core clock while the sample clock runs, so it needs a stopped core clock to happen. This is a data-integrity fault and blocks a release. |
-| FIFO proof | The FIFO's induction does not close (`fifo_order_prove`, unknown at depth 8 after two attempts). The bounded check passes to 24 steps, which covers a full handshake but not a full FIFO or a pointer wrap. A full FIFO and pointer wraps are covered only in simulation (`fsva_fifo_*`, `lib_fifo_*`). |
+| FIFO proof | The FIFO's induction has no helper invariants for the toggle handshake (`fifo_order_prove`, unknown at depth 8). The bounded tasks pass to 26 steps with free clocks, 28 with late synchronizer samples, 24 with the read clock at least as fast and 34 without later resets (a full FIFO), but no proof reaches a pointer wrap (48 steps), which only simulation covers (`fsva_fifo_*`, `lib_fifo_*`). |
 | Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. Every other testbench passes there except the one above. `make test-sim2` is not part of CI. |
 | gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
 | gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 59 ps on the port-to-port path from `i_start` to `o_start_ready`. The whole design meets. |
