@@ -8,14 +8,22 @@ import os
 import pathlib
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
+# A build runs make with two jobs, and the scheduler counts it as two cores
+BUILD_CORES = 2
+BUILD_TIMEOUT = 3600
+DEFAULT_BUILD_CPU = 60.0
+DEFAULT_TEST_CPU = 10.0
+
 VERILATOR = [
-    "verilator", "--binary", "--assert", "--timing", "-j", "2",
+    "verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_CORES),
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
     "--x-initial", "unique", "-O2",
 ]
@@ -71,14 +79,45 @@ def find_tests(selection, skip=(), only=()):
     return tests
 
 
-def run(cmd, cwd, log, timeout):
+class Usage:
+    """Wall and CPU seconds spent by the commands of one build or test."""
+
+    def __init__(self):
+        self.wall = 0.0
+        self.cpu = 0.0
+
+
+def run(cmd, cwd, log, timeout, usage=None, env=None):
+    """Run cmd into log and return its exit code, or 124 on a time-out.
+
+    The command gets a process group of its own, so that a time-out also stops
+    the simulations a check script started. Its CPU time, children included,
+    is added to usage.
+    """
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
         out.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-        except subprocess.TimeoutExpired:
+        start = time.time()
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                env=env, start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, rusage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if usage is not None:
+            usage.wall += time.time() - start
+            usage.cpu += rusage.ru_utime + rusage.ru_stime
+        if expired.is_set():
             out.write(f"timeout after {timeout} s\n")
             return 124
     return proc.returncode
@@ -89,10 +128,10 @@ def portable_flags(flags):
     return [f for f in shlex.split(flags) if f.startswith(("-G", "+define+", "-D"))]
 
 
-def run_other(test, work, log, timeout, template):
+def run_other(test, work, log, timeout, template, usage):
     cmd = shlex.split(template.format(filelist=str(ROOT / test["filelist"]), top=test["top"]))
     cmd += portable_flags(test.get("vflags", "")) + shlex.split(test.get("plusargs", ""))
-    return run(cmd, work, log, timeout)
+    return run(cmd, work, log, timeout, usage)
 
 
 def build_key(test, extra_defines, coverage):
@@ -104,7 +143,7 @@ def build_dir(build_root, key):
     return build_root / "_builds" / f"{key[0]}-{digest}"
 
 
-def build_one(key, build_root, timeout):
+def build_one(key, build_root, timeout, usage):
     """Build one testbench binary, shared by every test with the same sources and flags."""
     top, filelist, vflags, defines, coverage = key
     work = build_dir(build_root, key)
@@ -117,7 +156,7 @@ def build_one(key, build_root, timeout):
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    return key, run(cmd, work, log, timeout) == 0
+    return run(cmd, work, log, timeout, usage) == 0
 
 
 def script(text):
@@ -126,36 +165,35 @@ def script(text):
     return [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in words]
 
 
-def verdict(test, work, log, rc, timeout):
+def verdict(test, work, log, rc, timeout, usage):
     """A test passes on exit 0 with TEST PASSED and no TEST FAILED, and then its check."""
     text = log.read_text()
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     if "check" in test and ok:
-        ok = run(script(test["check"]), work, log, timeout) == 0
+        ok = run(script(test["check"]), work, log, timeout, usage) == 0
     return ok
 
 
-def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None):
+def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     log.write_text("")
-    start = time.time()
     env_timeout = int(test.get("timeout", "1200"))
 
     if "gen" in test:
-        if run(script(test["gen"]), work, log, env_timeout) != 0:
-            return name, False, "generator failed", time.time() - start
+        if run(script(test["gen"]), work, log, env_timeout, usage) != 0:
+            return False, "generator failed"
 
     if sim_cmd:
-        rc = run_other(test, work, log, env_timeout, sim_cmd)
-        ok = verdict(test, work, log, rc, env_timeout)
-        return name, ok, "" if ok else f"exit {rc}, see {log}", time.time() - start
+        rc = run_other(test, work, log, env_timeout, sim_cmd, usage)
+        ok = verdict(test, work, log, rc, env_timeout, usage)
+        return ok, "" if ok else f"exit {rc}, see {log}"
 
+    if not built:
+        return False, "build failed"
     key = build_key(test, extra_defines, coverage)
-    if not builds.get(key):
-        return name, False, "build failed", time.time() - start
     shared = build_dir(build_root, key) / "obj"
     binary = shared / "sim"
 
@@ -170,10 +208,85 @@ def run_one(test, build_root, extra_defines, coverage, sim_cmd=None, builds=None
     sim = [str(binary)] + shlex.split(test.get("plusargs", ""))
     if coverage:
         sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
-    rc = run(sim, work, log, env_timeout)
-    ok = verdict(test, work, log, rc, env_timeout)
+    rc = run(sim, work, log, env_timeout, usage)
+    ok = verdict(test, work, log, rc, env_timeout, usage)
     reason = "" if ok else f"exit {rc}, see {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
-    return name, ok, reason, time.time() - start
+    return ok, reason
+
+
+class Task:
+    """One build or one test, with the cores it holds and its expected wall time."""
+
+    def __init__(self, kind, name, cores, seconds, action):
+        self.kind = kind
+        self.name = name
+        self.cores = cores
+        self.seconds = seconds
+        self.action = action
+        self.priority = seconds
+        self.waiting_for = None
+        self.usage = Usage()
+
+
+def read_times(path):
+    """CPU seconds of each build and test from an earlier run, if one left its record."""
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) == 5:
+                times[(fields[0], fields[1])] = float(fields[3])
+    return times
+
+
+def write_times(path, tasks):
+    """Add this run's figures to the record, keeping those of tasks it did not run."""
+    rows = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) == 5:
+                rows[(fields[0], fields[1])] = line
+    for task in tasks:
+        rows[(task.kind, task.name)] = (f"{task.kind}\t{task.name}\t{task.usage.wall:.1f}\t"
+                                        f"{task.usage.cpu:.1f}\t{task.cores}")
+    lines = ["kind\tname\twall_s\tcpu_s\tcores"] + [rows[k] for k in sorted(rows)]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def schedule(tasks, jobs, report):
+    """Run tasks on jobs cores, longest remaining chain first.
+
+    A test waits for its build. Whenever a core is free, the ready task whose
+    own time plus the longest test behind it is largest starts next, so the
+    long builds and the long trials begin early and the short tests fill the
+    gaps. A task that needs more cores than are free still starts when at
+    least one is free, rather than leaving cores idle until enough are.
+    """
+    ready = [t for t in tasks if t.waiting_for is None]
+    blocked = {}
+    for task in tasks:
+        if task.waiting_for is not None:
+            blocked.setdefault(id(task.waiting_for), []).append(task)
+    free = jobs
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        while ready or running:
+            ready.sort(key=lambda t: t.priority, reverse=True)
+            while ready and free > 0:
+                task = ready.pop(0)
+                free -= task.cores
+                running[pool.submit(task.action, task)] = task
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task = running.pop(future)
+                free += task.cores
+                try:
+                    result = future.result()
+                except Exception as error:  # a harness fault fails its own task only
+                    result = False if task.kind == "build" else (False, f"runner error: {error}")
+                report(task, result)
+                ready.extend(blocked.pop(id(task), []))
 
 
 def main():
@@ -216,25 +329,60 @@ def main():
 
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
+    times_file = build_root / "times.tsv"
+    earlier = read_times(times_file)
     results = []
     builds = {}
+    tasks = []
+
+    def report_build(task, ok):
+        builds[task.key] = ok
+        if not ok:
+            print(f"build failed: {task.key[0]} {task.key[2]}, see {build_dir(build_root, task.key) / 'build.log'}",
+                  flush=True)
+
+    def report_test(task, result):
+        ok, reason = result
+        name = task.name
+        tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
+        print(f"{tag:10s} {name:40s} {task.usage.wall:7.1f} s {task.usage.cpu:7.1f} cpu s {reason}", flush=True)
+        results.append((name, ok))
+
+    def report(task, result):
+        (report_build if task.kind == "build" else report_test)(task, result)
+
+    # Expected CPU seconds come from the last run's record in this build folder,
+    # else from the test's cpu= field, else a small default
+    build_tasks = {}
     if not args.sim_cmd:
-        keys = sorted({build_key(t, args.define, counted(t)) for t in tests})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-            for key, ok in pool.map(lambda k: build_one(k, build_root, 3600), keys):
-                builds[key] = ok
-                if not ok:
-                    print(f"build failed: {key[0]} {key[2]}, see {build_dir(build_root, key) / 'build.log'}",
-                          flush=True)
-    # A build compiles with two jobs, but a simulation runs on one core
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, build_root, args.define, counted(t), args.sim_cmd, builds)
-                   for t in tests]
-        for fut in concurrent.futures.as_completed(futures):
-            name, ok, reason, secs = fut.result()
-            tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
-            print(f"{tag:10s} {name:40s} {secs:7.1f} s {reason}", flush=True)
-            results.append((name, ok))
+        for key in sorted({build_key(t, args.define, counted(t)) for t in tests}):
+            name = build_dir(build_root, key).name
+            cpu = earlier.get(("build", name), DEFAULT_BUILD_CPU)
+            task = Task("build", name, BUILD_CORES, cpu / BUILD_CORES,
+                        lambda task: build_one(task.key, build_root, BUILD_TIMEOUT, task.usage))
+            task.key = key
+            build_tasks[key] = task
+            tasks.append(task)
+
+    for test in tests:
+        cores = int(test.get("cores", "1"))
+        cpu = earlier.get(("test", test["name"]), float(test.get("cpu", DEFAULT_TEST_CPU)))
+        task = Task("test", test["name"], cores, cpu / cores,
+                    lambda task, test=test: run_one(test, build_root, args.define, counted(test), task.usage,
+                                                    args.sim_cmd, builds.get(task.waiting_for.key)
+                                                    if task.waiting_for else False))
+        if not args.sim_cmd:
+            build = build_tasks[build_key(test, args.define, counted(test))]
+            task.waiting_for = build
+            build.priority = max(build.priority, build.seconds + task.seconds)
+        tasks.append(task)
+
+    schedule(tasks, args.jobs, report)
+    write_times(times_file, tasks)
+    for kind in ("build", "test"):
+        done = [t for t in tasks if t.kind == kind]
+        if done:
+            print(f"{len(done)} {kind}s, {sum(t.usage.cpu for t in done):.0f} CPU s in all")
 
     passed = sum(1 for _, ok in results if ok)
     failed = sum(1 for n, ok in results if not ok and n not in known)
