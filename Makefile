@@ -4,6 +4,9 @@ PYTHON ?= python3
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
+# make test and every mutant copy compile through one cache, when ccache is installed
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+
 TOP := gnl_top
 FILELIST := rtl/gnl.f
 

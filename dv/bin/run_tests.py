@@ -143,6 +143,21 @@ def build_dir(build_root, key):
     return build_root / "_builds" / f"{key[0]}-{digest}"
 
 
+def build_env(build_root):
+    """Compile through ccache where it is installed.
+
+    The simulator's runtime library is then compiled once for all builds, and a
+    mutant's build compiles only the files its fault changed. CCACHE_DIR, when
+    set, lets several build folders share one cache.
+    """
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(build_root / "ccache"))
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros"
+    return env
+
+
 def build_one(key, build_root, timeout, usage):
     """Build one testbench binary, shared by every test with the same sources and flags."""
     top, filelist, vflags, defines, coverage = key
@@ -156,7 +171,7 @@ def build_one(key, build_root, timeout, usage):
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    return run(cmd, work, log, timeout, usage) == 0
+    return run(cmd, work, log, timeout, usage, build_env(build_root)) == 0
 
 
 def script(text):
