@@ -433,14 +433,53 @@ CI
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
 coverage``, ``make formal`` and ``make mutants`` and prints one closing line
-of passes and failures. One run on a fresh clone on an 8-core machine took 3,743 s
-(62 minutes), against an aim of half an hour and a limit of two hours. Of
-this ``make test`` took 2,373 s (45 testbench builds, then 162 tests run four
-at a time), ``make mutants`` 715 s and the proofs about 600 s, of which the
-job-queue bound that times out took 600 s alone. Since that run the tests run
-eight at a time and that proof is limited to 300 s, which has not been timed
-yet. The largest single cost is compiling the gnl_time unit testbench, which
-takes over eight minutes.
+of passes and failures. The proofs, the tests and the mutants start together,
+each writing its own log that is printed when the step ends, and lint and elab
+run meanwhile. The proofs keep normal priority because they have time limits.
+The tests run at nice 5 and the mutants at nice 10, so the mutants mostly take
+the cores that the tests leave idle. ``make coverage`` follows ``make test``.
+
+``dv/bin/run_tests.py`` runs the builds and the simulations in one pool of
+``--jobs`` cores. A build counts as two cores (make runs two compile jobs),
+and a test line can claim more with ``cores=``, as the statistics trials (3)
+and the tracking runs (2) do for their parallel simulations. A test starts as
+soon as its own testbench is built, and whenever a core is free the task with
+the longest chain of work behind it starts next, so the long trials and the
+full-size top-level builds begin first. Every run writes the wall and CPU
+seconds of each build and test to ``times.tsv`` in the build folder, and the
+next run takes its expected times from there. In a fresh build folder they
+come from the ``cpu=`` field of the long tests instead. Builds compile through
+ccache where it is installed, so Verilator's runtime library is compiled once
+rather than for each of the 46 builds, and a mutant's copy recompiles only the
+files that its fault changes.
+
+The gnl_time unit testbench (tb_time) is compiled at -O0. Verilator puts its
+whole test sequence into one coroutine, and gcc took 636 CPU seconds for that
+one file at -Os and had not finished after 384 at -O1. At -O0 the whole build
+takes 73 CPU seconds and its 20 tests 39 in all.
+
+The figures below are CPU seconds from one ``make test`` at ``--jobs 4``,
+which started with an empty cache, and one ``make mutants`` at two mutants at
+a time that ran beside it with the same cache. Both ran on the 8-core machine
+while other work kept its load between 16 and 26.
+That ``make test`` took 55 minutes of wall time and gave 159 passes, no
+failure and the three known failures. ``make coverage`` on its databases gave
+97.0% of lines, 94.6% of branches and 26 of 26 cover points in 4 s, and
+``make mutants`` gave the same 30 verdicts as before in 303 s of wall time.
+``make formal`` was not run, since its proofs and limits are unchanged.
+
+=============================================  ========
+Item                                           CPU s
+=============================================  ========
+``make test``, 46 builds                       2,093
+``make test``, 162 tests                       6,175
+stats_acq_pulse, stats_acq_tone                991, 962
+track_30dbhz, track_30dbhz_fll                 336, 328
+Full-size top-level build with macros          277
+loop_bn_30, loop_bn_35, loop_bn_45             231, 231, 226
+stats_acq_detect                               209
+``make mutants``, 30 builds and tests          482
+=============================================  ========
 
 Second simulator
 ----------------
