@@ -456,7 +456,7 @@ files that its fault changes.
 The gnl_time unit testbench (tb_time) is compiled at -O0. Verilator puts its
 whole test sequence into one coroutine, and gcc took 636 CPU seconds for that
 one file at -Os and had not finished after 384 at -O1. At -O0 the whole build
-takes 73 CPU seconds and its 20 tests 39 in all.
+takes 73 to 86 CPU seconds, and its 20 tests took 34 to 39 in all.
 
 The figures below are CPU seconds from one ``make test`` at ``--jobs 4``,
 which started with an empty cache, and one ``make mutants`` at two mutants at
