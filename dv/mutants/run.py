@@ -70,8 +70,13 @@ def run_mutant(row, build):
     out = proc.stdout
     if "build failed" in out or "generator failed" in out:
         return row["id"], "build-error", "the mutant does not build"
-    if proc.returncode != 0 and "FAIL" in out:
-        return row["id"], "killed", ",".join(l.split()[1] for l in out.splitlines() if l.startswith("FAIL"))
+    failing = [l for l in out.splitlines() if l.startswith("FAIL")]
+    # A test stopped at its wall-clock limit exits 124 and proves nothing
+    caught = [l.split()[1] for l in failing if "exit 124" not in l]
+    if proc.returncode != 0 and caught:
+        return row["id"], "killed", ",".join(caught)
+    if failing:
+        return row["id"], "timeout", "a named test hit its wall-clock limit"
     if EQUIVALENT.exists() and row["id"] in EQUIVALENT.read_text().split():
         proof = subprocess.run([sys.executable, "dv/mutants/equiv.py", row["id"],
                                 "--build", str(build / "equiv")], cwd=ROOT, capture_output=True, text=True)
