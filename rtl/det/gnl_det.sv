@@ -2,13 +2,18 @@
 // A search loads the code, streams its passes through gnl_acq and gnl_dfft and
 // keeps the four largest peaks. The peaks are then verified A-of-B on fresh
 // snapshot milliseconds, strongest first, and a verified peak is handed to a
-// tracking channel. Captures, re-dwells and aborts are sequenced here too.
+// tracking channel. Captures, re-dwells and aborts are sequenced here too, and
+// a capture that the sample side never answers is ended by a core-clock bound.
 module gnl_det
   import gnl_pkg::*;
 #(
-    parameter  int unsigned NUM_LANES  = 128,
-    parameter  int unsigned CODE_CHIPS = 1023,
-    localparam int unsigned LANE_W     = $clog2(NUM_LANES)
+    parameter  int unsigned NUM_LANES      = 128,
+    parameter  int unsigned CODE_CHIPS     = 1023,
+    // The parameter takes the package default's name so that tests can override it
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned LANE_W         = $clog2(NUM_LANES)
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -53,6 +58,12 @@ module gnl_det
   localparam int unsigned CODE_BINS = 2 * CODE_CHIPS;
   localparam logic [2:0] COUNT_MAX = 3'd7;
   localparam logic [1:0] SETTLE_CYCLES = 2'd2;
+  // At the product rate a capture step takes at most about 42 ms (a running
+  // capture, the start alignment and our own 20 ms), so 64 is never reached
+  // while samples come.
+  localparam int unsigned CAP_WAIT_MS = 64;
+  localparam int unsigned CAP_MS_W = $clog2(CAP_WAIT_MS + 1);
+  localparam int unsigned PRESCALE_W = (CORE_MS_CYCLES > 1) ? $clog2(CORE_MS_CYCLES) : 1;
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_CAP_WAIT,
@@ -209,6 +220,33 @@ module gnl_det
       .o_done       (drift_done),
       .o_bin        (drift_bin)
   );
+
+  // Core millisecond prescaler and capture wait count
+  logic [PRESCALE_W-1:0] prescale_r;
+  logic                  core_tick;
+  logic                  cap_step;
+  logic [  CAP_MS_W-1:0] cap_ms_r;
+  logic                  cap_expired;
+
+  assign core_tick   = prescale_r == PRESCALE_W'(CORE_MS_CYCLES - 1);
+  assign cap_step    = state_r == ST_CAP_WAIT || state_r == ST_CAP_RUN;
+  assign cap_expired = cap_ms_r == CAP_MS_W'(CAP_WAIT_MS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || core_tick) begin
+      prescale_r <= '0;
+    end else begin
+      prescale_r <= prescale_r + PRESCALE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !cap_step) begin
+      cap_ms_r <= '0;
+    end else if (core_tick && !cap_expired) begin
+      cap_ms_r <= cap_ms_r + CAP_MS_W'(1);
+    end
+  end
 
   // Job geometry
   logic [PASS_W-1:0] pass_count;
@@ -395,7 +433,13 @@ module gnl_det
 
         // Capture, only once the correlator has finished reading the snapshot
         ST_CAP_WAIT: begin
-          if (!i_cap_busy && done_r == issued_r) begin
+          if (cap_expired) begin
+            abort_status_r <= ACQ_ABORT_TIMEOUT;
+            o_acq_abort    <= 1'b1;
+            eval_clear     <= 1'b1;
+            snap_valid_r   <= 1'b0;
+            state_r        <= ST_ABORT;
+          end else if (!i_cap_busy && done_r == issued_r) begin
             o_cap_start  <= 1'b1;
             snap_valid_r <= 1'b0;
             state_r      <= ST_CAP_RUN;
@@ -404,6 +448,8 @@ module gnl_det
 
         // A capture cut off by a restart can leave a partly accumulated pass or an
         // unflushed test in gnl_dfft, so it ends through the abort path as well.
+        // A capture abandoned at the bound may still finish later in gnl_dec. Its
+        // done or abort then comes outside this state and is dropped.
         ST_CAP_RUN: begin
           if (i_cap_abort) begin
             abort_status_r <= ACQ_ABORT_RESTART;
@@ -450,6 +496,12 @@ module gnl_det
               tried_r           <= '0;
               eval_clear        <= 1'b1;
             end
+          end else if (cap_expired) begin
+            abort_status_r <= ACQ_ABORT_TIMEOUT;
+            o_acq_abort    <= 1'b1;
+            eval_clear     <= 1'b1;
+            snap_valid_r   <= 1'b0;
+            state_r        <= ST_ABORT;
           end
         end
 
@@ -765,6 +817,35 @@ module gnl_det
 
   a_cap_only_between_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> done_r == issued_r);
+
+  // Capture wait bound
+  localparam longint unsigned CAP_STEP_CYCLES = longint'(CAP_WAIT_MS) * longint'(CORE_MS_CYCLES);
+  localparam int unsigned RECORD_CYCLES = 4;
+  logic [39:0] step_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !cap_step) begin
+      step_cycles_r <= '0;
+    end else begin
+      step_cycles_r <= step_cycles_r + 40'd1;
+    end
+  end
+
+  a_cap_ms_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_ms_r <= CAP_MS_W'(CAP_WAIT_MS));
+
+  a_cap_step_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cap_step |-> 64'(step_cycles_r) <= CAP_STEP_CYCLES);
+
+  a_cap_bound_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cap_step && cap_expired && !i_parity_err && !(state_r == ST_CAP_RUN && (i_cap_done || i_cap_abort))
+    |=> state_r == ST_ABORT && abort_status_r == ACQ_ABORT_TIMEOUT && o_acq_abort && !snap_valid_r);
+
+  a_timeout_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_acq_abort && abort_status_r == ACQ_ABORT_TIMEOUT |-> ##[1:RECORD_CYCLES] o_res_valid);
 `endif
 
 endmodule
