@@ -8,13 +8,17 @@
 module gnl_top
   import gnl_pkg::*;
 #(
-  parameter int unsigned NUM_LANES  = 128,
-  parameter int unsigned NUM_L1_CH  = 48,
-  parameter int unsigned NUM_L5_CH  = 24,
-  parameter bit          EN_L5      = 1'b1,
-  parameter bit          EN_MPMON   = 1'b1,
-  parameter int unsigned CODE_CHIPS = 1023,
-  parameter int unsigned JOB_DEPTH  = 8
+  parameter int unsigned NUM_LANES      = 128,
+  parameter int unsigned NUM_L1_CH      = 48,
+  parameter int unsigned NUM_L5_CH      = 24,
+  parameter bit          EN_L5          = 1'b1,
+  parameter bit          EN_MPMON       = 1'b1,
+  parameter int unsigned CODE_CHIPS     = 1023,
+  parameter int unsigned JOB_DEPTH      = 8,
+  // Core cycles per core millisecond of the wait bounds, made small by tests
+  /* verilator lint_off VARHIDDEN */
+  parameter int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES
+  /* verilator lint_on VARHIDDEN */
 ) (
   // Sample domain
   input  logic             i_sample_clk,
@@ -364,8 +368,9 @@ module gnl_top
   logic        det_busy;
 
   gnl_det #(
-    .NUM_LANES (NUM_LANES),
-    .CODE_CHIPS(CODE_CHIPS)
+    .NUM_LANES     (NUM_LANES),
+    .CODE_CHIPS    (CODE_CHIPS),
+    .CORE_MS_CYCLES(CORE_MS_CYCLES)
   ) u_det (
     .i_clk       (i_core_clk),
     .i_rst_n     (core_rst_n),
@@ -538,13 +543,14 @@ module gnl_top
 
   // Host interface, time base and records
   gnl_time #(
-    .NUM_L1_CH (NUM_L1_CH),
-    .NUM_L5_CH (NUM_L5_CH),
-    .EN_L5     (EN_L5),
-    .EN_MPMON  (EN_MPMON),
-    .NUM_LANES (NUM_LANES),
-    .CODE_CHIPS(CODE_CHIPS),
-    .JOB_DEPTH (JOB_DEPTH)
+    .NUM_L1_CH     (NUM_L1_CH),
+    .NUM_L5_CH     (NUM_L5_CH),
+    .EN_L5         (EN_L5),
+    .EN_MPMON      (EN_MPMON),
+    .NUM_LANES     (NUM_LANES),
+    .CODE_CHIPS    (CODE_CHIPS),
+    .JOB_DEPTH     (JOB_DEPTH),
+    .CORE_MS_CYCLES(CORE_MS_CYCLES)
   ) u_time (
     .i_clk           (i_core_clk),
     .i_rst_n         (core_rst_n),
