@@ -820,7 +820,8 @@ module gnl_det
 
   // Capture wait bound
   localparam longint unsigned CAP_STEP_CYCLES = longint'(CAP_WAIT_MS) * longint'(CORE_MS_CYCLES);
-  localparam int unsigned RECORD_CYCLES = 4;
+  // The record waits for the evaluation's 20-cycle delay line to drain after the clear
+  localparam int unsigned RECORD_CYCLES = 24;
   logic [39:0] step_cycles_r;
 
   always_ff @(posedge i_clk) begin
