@@ -13,7 +13,9 @@ SNAP_MS = 20
 MAX_PEAKS = 4
 COUNT_MAX = 7  # three-bit record fields saturate
 ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED = 0x01, 0x02, 0x03
-ACQ_ABORT_RESTART, ACQ_ABORT_PARITY = 0x10, 0x11
+ACQ_ABORT_RESTART, ACQ_ABORT_PARITY, ACQ_ABORT_TIMEOUT = 0x10, 0x11, 0x15
+CAP_WAIT_MS = 64  # capture step bound in core milliseconds
+RECORD_CYCLES = 24  # from o_acq_abort to o_res_valid after a timeout
 DOPP_BIN_RATE = 1016800
 DRIFT_K = 43535
 MS_RECIP = 1679380
@@ -37,6 +39,23 @@ def record_peaks(slots):
 
 class CaptureAbort(Exception):
     pass
+
+
+class CaptureTimeout(Exception):
+    pass
+
+
+def timeout_window(core_ms, lead):
+    """Cycles from a reference cycle to o_acq_abort of a capture step that is never answered,
+    and the latest cycle of o_res_valid's rise. The abort comes (CAP_WAIT_MS - 1) x core_ms + 2
+    to CAP_WAIT_MS x core_ms + 1 cycles after the step starts, which is lead cycles after the
+    reference. With lead None the step starts at least a cycle before the reference."""
+    if lead is None:
+        low, high = 0, CAP_WAIT_MS * core_ms
+    else:
+        low = (CAP_WAIT_MS - 1) * core_ms + 2 + lead
+        high = CAP_WAIT_MS * core_ms + 1 + lead
+    return low, high, high + RECORD_CYCLES
 
 
 def near(bin_a, bin_b, bins):
@@ -177,13 +196,17 @@ class DetModel:
         self.partial_source = None
         self.job_captures = 0
         self.cap_abort = 0
+        self.cap_stall = 0
 
     def capture(self):
-        """One capture of the current job; cap_abort = n cuts off the job's n-th capture."""
+        """One capture of the current job; cap_abort = n cuts off the job's n-th capture and
+        cap_stall = n leaves it unanswered until the core-clock bound ends the job."""
         self.snap_valid = False
         self.job_captures += 1
         if self.job_captures == self.cap_abort:
             raise CaptureAbort
+        if self.job_captures == self.cap_stall:
+            raise CaptureTimeout
         self.captures += 1
         self.cap_sc = capture_sc(self.captures)
         self.snap_valid = True
@@ -192,12 +215,14 @@ class DetModel:
     def run_job(self, job):
         self.job_captures = 0
         self.cap_abort = job["cap_abort"]
+        self.cap_stall = abs(job.get("cap_stall", 0))
         self.attempt_now = job["attempt"]
         try:
             return self.run_job_body(job)
-        except CaptureAbort:
+        except (CaptureAbort, CaptureTimeout) as cut:
             # an aborted job's record carries no peaks and no counts
-            rec = dict(job=job["index"], tag=job["tag"], status=ACQ_ABORT_RESTART, attempt=self.attempt_now,
+            status = ACQ_ABORT_TIMEOUT if isinstance(cut, CaptureTimeout) else ACQ_ABORT_RESTART
+            rec = dict(job=job["index"], tag=job["tag"], status=status, attempt=self.attempt_now,
                        saturated=0, handoff=0, capture_sc=self.dwell_sc, peaks=[(0, 0, 0)] * 4,
                        floor=0, threshold=0, crossings=0, tests_run=0, tests_passed=0,
                        peaks_verified=0)

@@ -13,14 +13,14 @@ CODE_CHIPS = 1023
 FIELDS = ["index", "kind", "tag", "centre_rate", "start_bin", "bin_count", "nc_ms", "a_tests", "b_needed",
           "v_ms", "verify_peaks", "alpha", "search_thresh_en", "new_capture", "handoff_en", "handoff_ch",
           "attempts", "attempt", "force_capture", "cap_abort", "parity_at", "sig_bin", "sig_amp", "sig_k",
-          "seed"]
+          "seed", "cap_stall", "stall_end", "stall_release"]
 
 
 def job(**kw):
     base = dict(index=0, kind=0, tag=0x100, centre_rate=0, start_bin=2030, bin_count=40, nc_ms=3, a_tests=3,
                 b_needed=2, v_ms=2, verify_peaks=2, alpha=3 * 4096, search_thresh_en=0, new_capture=0,
                 handoff_en=0, handoff_ch=0, attempts=1, attempt=0, force_capture=0, cap_abort=0, parity_at=-1,
-                sig_bin=5, sig_amp=40, sig_k=61, seed=1)
+                sig_bin=5, sig_amp=40, sig_k=61, seed=1, cap_stall=0, stall_end=0, stall_release=0)
     base.update(kw)
     return base
 
@@ -117,11 +117,37 @@ JOBS_SAT = [
 ]
 
 
+# Captures that the testbench never answers, so the core-clock bound ends the job. cap_stall = n
+# holds the job's n-th capture busy with no done, and -1 holds the writer busy before the job
+# starts. The abandoned capture ends stall_release cycles after the record, with a done
+# (stall_end 1) or an abort (2), while the engine is idle or the next job waits for it.
+JOBS_TIMEOUT = [
+    # capture job, its late done comes while the engine is idle
+    job(index=0, kind=1, tag=0x601, cap_stall=1, stall_end=1, stall_release=5),
+    job(index=1, tag=0x602, nc_ms=3, start_bin=0, bin_count=24, sig_bin=14, sig_k=7, sig_amp=40, seed=71),
+    # NC = 24 on the held snapshot, the capture after pass 0's first segment is never answered
+    job(index=2, tag=0x603, nc_ms=24, start_bin=2030, bin_count=24, sig_bin=3, sig_k=0, sig_amp=20, cap_stall=1,
+        stall_end=2, stall_release=3000, seed=73),
+    # waits for the abandoned capture's late abort, then captures
+    job(index=3, tag=0x604, nc_ms=2, start_bin=40, bin_count=16, sig_bin=47, sig_k=33, sig_amp=40, seed=75),
+    # the writer is busy before the job, so no capture starts, and its late done comes while
+    # the next job waits
+    job(index=4, tag=0x605, new_capture=1, cap_stall=-1, stall_end=1, stall_release=3000, seed=77),
+    # verification past the snapshot, the first test's capture is never answered, no hand-off
+    job(index=5, tag=0x606, nc_ms=8, v_ms=5, start_bin=300, bin_count=16, sig_bin=306, sig_k=50, sig_amp=40,
+        new_capture=1, cap_stall=2, stall_end=1, stall_release=5, handoff_en=1, handoff_ch=2, seed=79),
+    # a re-dwell on two captures of its own
+    job(index=6, tag=0x607, nc_ms=3, sig_amp=0, attempts=2, alpha=60000, seed=81),
+]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--set", choices=("base", "nc1", "segments", "abort", "sat"), default="base")
+    parser.add_argument("--set", choices=("base", "nc1", "segments", "abort", "sat", "timeout"), default="base")
+    parser.add_argument("--core-ms", type=int, default=491040, help="CORE_MS_CYCLES of the build")
     args = parser.parse_args()
-    jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG, "abort": JOBS_ABORT, "sat": JOBS_SAT}[args.set]
+    jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG, "abort": JOBS_ABORT, "sat": JOBS_SAT,
+            "timeout": JOBS_TIMEOUT}[args.set]
     det = model.DetModel(LANES, CODE_CHIPS)
     with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
         fj.write(f"{len(jobs)}\n")
@@ -129,7 +155,14 @@ def main():
             _, full, half = model.make_partials(j["sig_bin"], j["sig_amp"], j["sig_k"], j["seed"], 2 * CODE_CHIPS)
             values = [j[f] for f in FIELDS] + full[0] + full[1] + half[0] + half[1]
             fj.write(" ".join(str(v) for v in values) + "\n")
+            starts_with_capture = j["kind"] == 1 or not det.snap_valid or j["new_capture"] or j["force_capture"]
             rec, ho = det.run_job(j)
+            # the testbench counts from acceptance for a held writer, else from the stalled o_cap_start
+            if j["cap_stall"] < 0:
+                fe.write("timeout %d %d %d\n" % model.timeout_window(args.core_ms, 1))
+            elif j["cap_stall"] > 0:
+                lead = -1 if j["cap_stall"] == 1 and starts_with_capture else None
+                fe.write("timeout %d %d %d\n" % model.timeout_window(args.core_ms, lead))
             peaks = " ".join(f"{b} {k} {v}" for b, k, v in rec["peaks"])
             fe.write(f"res {rec['job']} {rec['tag']} {rec['status']} {rec['attempt']} {rec['saturated']} "
                      f"{rec['handoff']} {rec['capture_sc']} {peaks} {rec['floor']} {rec['threshold']} "

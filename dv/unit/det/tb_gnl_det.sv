@@ -1,13 +1,16 @@
 // Detection and FFT against the model, with a stand-in correlator that plays
 // hashed noise and a tone into the FFT
-module tb_gnl_det;
+module tb_gnl_det #(
+    parameter int unsigned CORE_MS = gnl_pkg::CORE_MS_CYCLES
+);
   import gnl_pkg::*;
 
   localparam int unsigned NUM_LANES  = 8;
   localparam int unsigned CODE_CHIPS = 1023;
   localparam int unsigned LANE_W     = $clog2(NUM_LANES);
   localparam int unsigned CODE_BINS  = 2 * CODE_CHIPS;
-  localparam int unsigned NUM_FIELDS = 25;
+  localparam int unsigned NUM_FIELDS = 28;
+  localparam logic [SC_W-1:0] LATE_SC = SC_W'(40920) * SC_W'(999_999);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -84,8 +87,9 @@ module tb_gnl_det;
   );
 
   gnl_det #(
-    .NUM_LANES (NUM_LANES),
-    .CODE_CHIPS(CODE_CHIPS)
+    .NUM_LANES     (NUM_LANES),
+    .CODE_CHIPS    (CODE_CHIPS),
+    .CORE_MS_CYCLES(CORE_MS)
   ) u_det (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
@@ -150,13 +154,16 @@ module tb_gnl_det;
     return v > 511 ? 511 : v < -512 ? -512 : v;
   endfunction
 
-  // Capture responder, cap_abort = n cuts off the job's n-th capture
+  // Capture responder, cap_abort = n cuts off the job's n-th capture and
+  // cap_stall = n leaves it busy until the job driver ends it late
   initial begin
     forever begin
       @(posedge clk);
       if (cap_start) begin
+        if (cap_busy) $error("capture started while the writer is busy");
         cap_busy <= 1'b1;
         job_captures = job_captures + 1;
+        if (fields[cur][25] == longint'(job_captures)) continue;
         repeat (40) @(posedge clk);
         cap_busy <= 1'b0;
         if (fields[cur][19] == longint'(job_captures)) begin
@@ -294,6 +301,45 @@ module tb_gnl_det;
     end
   end
 
+  // Cycles of the current job's acceptance, last capture start, first abort and record
+  longint mon_cycle = 0;
+  longint accept_cycle = 0;
+  longint start_cycle = 0;
+  longint abort_cycle = -1;
+  longint res_cycle = -1;
+  bit     job_open = 0;
+
+  always @(posedge clk) begin
+    mon_cycle++;
+    if (res_valid && !job_open) $error("record with no job open");
+    if (job_valid && job_ready) begin
+      accept_cycle = mon_cycle;
+      abort_cycle  = -1;
+      res_cycle    = -1;
+      job_open     = 1;
+    end
+    if (cap_start) start_cycle = mon_cycle;
+    if (acq_abort && abort_cycle < 0) abort_cycle = mon_cycle;
+    if (res_valid && res_cycle < 0) res_cycle = mon_cycle;
+    if (res_valid && res_ready) job_open = 0;
+  end
+
+  // End of an abandoned capture, a done (1) or an abort (2) some cycles after its job's record
+  int late_pending = 0;
+
+  task automatic end_late(int delay, int how);
+    late_pending++;
+    repeat (delay) @(posedge clk);
+    cap_busy  <= 1'b0;
+    cap_sc    <= LATE_SC;
+    cap_done  <= how == 1;
+    cap_abort <= how == 2;
+    @(posedge clk);
+    cap_done  <= 1'b0;
+    cap_abort <= 1'b0;
+    late_pending--;
+  endtask
+
   // Job driver and record capture
   initial begin
     int fin;
@@ -340,6 +386,7 @@ module tb_gnl_det;
       ji.attempt               = 4'(fields[cur][17]);
       ji.force_capture         = fields[cur][18] != 0;
       job_captures = 0;
+      if (fields[cur][25] < 0) cap_busy <= 1'b1;
       job_issue <= ji;
       job_valid <= 1'b1;
       @(posedge clk);
@@ -371,21 +418,37 @@ module tb_gnl_det;
           res_ready <= 1'b1;
           @(posedge clk);
           res_ready <= 1'b0;
+          if (fields[cur][25] != 0) begin
+            longint from;
+            from = fields[cur][25] < 0 ? accept_cycle : start_cycle;
+            $fwrite(fout, "timeout %0d %0d\n", abort_cycle - from, res_cycle - from);
+            fork
+              end_late(int'(fields[cur][27]), int'(fields[cur][26]));
+            join_none
+          end
           break;
         end
       end
       repeat (20) @(posedge clk);
       if (!dfft_idle) $error("FFT not idle after job %0d", cur);
     end
+
+    // Late ends of abandoned captures must leave the engine idle, with no record
+    while (late_pending != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (busy || cap_start) $error("engine not idle after the last job");
     $fclose(fout);
     $display("TEST PASSED");
     $finish;
   end
 
   // Watchdog
+  int watchdog = 400000;
+  initial void'($value$plusargs("WATCHDOG=%d", watchdog));
+
   always @(posedge clk) begin
     cycles++;
-    if (cycles > 400000) begin
+    if (cycles > watchdog) begin
       $display("TEST FAILED (watchdog)");
       $fatal(1, "watchdog");
     end
