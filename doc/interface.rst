@@ -527,8 +527,9 @@ Wait bound
 Because the windows count samples, they would never end if the samples
 stopped. An entry that waits for a confirmation or serves a penalty therefore
 also counts core milliseconds, the ticks of one free-running prescaler of
-CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of gnl_time
-so that proofs can make it small). When the entry has seen window_ms + 2 of
+CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of gnl_top
+that is passed to gnl_time and gnl_det so that tests and proofs can make it
+small). When the entry has seen window_ms + 2 of
 these ticks (window_ms being ``confirm_ms`` or ``penalty_ms``) without its
 sample-counted window ending, the job ends:
 
@@ -547,6 +548,25 @@ N x 491,040 core cycles, less than the (N + 1) x CORE_MS_CYCLES at which the
 bound can fire. The bound cannot fire early either when tests run the samples
 faster than real time. A window end and the bound in the same cycle count as
 the window end, and a lock and the bound in the same cycle count as a lock.
+
+A capture is the other wait that needs samples, and gnl_det bounds it with a
+prescaler of its own of the same length. A capture step (waiting for the
+snapshot writer to be free, then for the capture to end) that sees 64 core
+milliseconds without the capture ending cuts the job off as a sample restart
+would, and the job ends in one ACQ_ABORT_TIMEOUT record with zero peaks and
+counts. The record is offered to gnl_time at most 64 x CORE_MS_CYCLES + 25
+core cycles after the step starts, which is 31,426,585 cycles (about 64 ms)
+in the product. At the product rate a capture step needs about 43 ms at the
+most, so the bound does not fire while samples come. A hand-off job whose
+capture times out releases its channel with the record, as any job without a
+parked result does. A capture abandoned at the bound carries on in gnl_dec if
+the samples return, and its end is ignored, so a later capture waits for it
+and no second record is made (``doc/spec/det.rst``, Capture wait bound).
+
+With the samples stopped, every accepted job therefore ends. A job that
+needs no capture runs on the snapshot it has, each capture step ends within
+the bound above, and a parked result ends within the confirmation and penalty
+bounds.
 
 Time base
 ---------
@@ -651,15 +671,17 @@ Code  Status              Meaning
 0x04  ACQ_FALSE_ALARM     The channel did not lock, and no attempt is left
 0x10  ACQ_ABORT_RESTART   A capture was cut off by a sample restart
 0x11  ACQ_ABORT_PARITY    A snapshot parity error
-0x15  ACQ_ABORT_TIMEOUT   A confirmation or penalty wait reached its bound (see Wait bound)
+0x15  ACQ_ABORT_TIMEOUT   A capture, confirmation or penalty wait reached its bound (see Wait bound)
 ====  ==================  ================================================================
 
 Codes 0x12 to 0x14 are reserved and not written by this version. An
-ACQ_ABORT_RESTART or ACQ_ABORT_PARITY record carries zero peaks, floor,
-threshold, crossings, test counts, peaks_verified and saturated, whichever
-step of the job was cut off. ACQ_FALSE_ALARM and ACQ_ABORT_TIMEOUT records
-carry the search result that was parked for the confirmation, with only the
-status changed.
+ACQ_ABORT_RESTART or ACQ_ABORT_PARITY record, and an ACQ_ABORT_TIMEOUT record
+of a capture wait, carry zero peaks, floor, threshold, crossings, test counts,
+peaks_verified and saturated, whichever step of the job was cut off.
+ACQ_FALSE_ALARM records, and ACQ_ABORT_TIMEOUT records of a confirmation or
+penalty wait, carry the search result that was parked for the confirmation,
+with only the status changed. The two kinds of ACQ_ABORT_TIMEOUT record can be
+told apart by ``handoff``, which is set only in the second.
 
 Measurement record (type 0x02), from ``meas_t``:
 
@@ -784,6 +806,8 @@ Requests that meet
      - The window end wins. A confirmation window becomes a false alarm and a penalty ends in the next attempt, with no ACQ_ABORT_TIMEOUT record.
    * - Wait bound and a lock confirmation in the same cycle
      - The lock wins and the record is ACQ_ACQUIRED.
+   * - Capture wait bound and the capture's done or abort in the same cycle
+     - The done or abort wins. A done or abort that comes after the bound is ignored.
 
 What was run
 ------------

@@ -27,8 +27,9 @@ from acceptance until the result is taken.
 
 A capture job (kind JOB_CAPTURE) pulses ``o_cap_start`` once ``i_cap_busy`` is
 low and no pass is left in gnl_acq. It ends with ACQ_CAPTURED and
-``capture_sc`` = ``i_cap_sc`` on ``i_cap_done``, or with ACQ_ABORT_RESTART on
-``i_cap_abort``. We keep a snapshot-valid flag. A capture start clears it and
+``capture_sc`` = ``i_cap_sc`` on ``i_cap_done``, with ACQ_ABORT_RESTART on
+``i_cap_abort``, or with ACQ_ABORT_TIMEOUT if neither comes in time (see
+Capture wait bound). We keep a snapshot-valid flag. A capture start clears it and
 only a completed capture sets it, and a parity error clears it as well. A
 search that finds the flag clear, or has ``new_capture`` or ``force_capture``
 set, takes a capture first. If that capture aborts, the search ends with
@@ -250,8 +251,8 @@ then has handoff = 1, and gnl_time holds it until the channel confirms.
    * - job, tag
      - Job index and tag.
    * - status
-     - ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED, ACQ_ABORT_RESTART or
-       ACQ_ABORT_PARITY.
+     - ACQ_VERIFIED, ACQ_NOT_FOUND, ACQ_CAPTURED, ACQ_ABORT_RESTART,
+       ACQ_ABORT_PARITY or ACQ_ABORT_TIMEOUT.
    * - attempt
      - The job's attempt number plus the re-dwells in this job.
    * - saturated
@@ -289,9 +290,75 @@ dwell's, a segment's, a test's or a re-dwell's). The capture has already
 cleared the snapshot-valid flag.
 
 An aborted job's record carries the job, tag, status, attempt (including
-re-dwells started), capture_sc of the last completed dwell capture and
-cycles. Its peaks, floor, threshold, crossings, test counts, peaks_verified
-and saturated are zero.
+re-dwells started), capture_sc of the last completed dwell capture (0 if there
+was none since reset) and cycles. Its peaks, floor, threshold, crossings, test
+counts, peaks_verified and saturated are zero. This holds for the capture
+timeout below as well.
+
+Capture wait bound
+------------------
+
+A capture is the only step of a job that needs samples. If the ADC samples
+stop without a sample reset, gnl_dec never pulses ``i_cap_done`` or
+``i_cap_abort``, and without a bound the job would never end. We therefore
+count core milliseconds through every capture step, which is the time a job
+spends in ST_CAP_WAIT (waiting for ``i_cap_busy`` low and for gnl_acq to
+finish with the snapshot) and then in ST_CAP_RUN (waiting for the done or
+abort). A core millisecond is a tick of gnl_det's own free-running prescaler
+of CORE_MS_CYCLES core cycles. The parameter is 491,040 in the product and
+comes down from gnl_top, which gives gnl_time the same value, so tests can
+make both small. The count starts at zero in every capture step.
+
+When a step has seen CAP_WAIT_MS = 64 ticks without a done or abort, we end
+the job as for a capture abort. ``o_acq_abort`` is pulsed, the evaluation
+state and the snapshot-valid flag are cleared, and once gnl_dfft and the
+evaluation are idle the job ends with ACQ_ABORT_TIMEOUT and the fields listed
+under Errors. In ST_CAP_RUN a done or abort in the cycle the bound is reached
+wins, and in ST_CAP_WAIT the bound wins over a start in that cycle. A parity
+error in that cycle makes the record ACQ_ABORT_PARITY.
+
+The step starts in its first cycle in ST_CAP_WAIT, which is the cycle after
+acceptance for a job's first capture. The first tick comes 1 to
+CORE_MS_CYCLES cycles later, so ``o_acq_abort`` is pulsed between
+63 x CORE_MS_CYCLES + 2 and 64 x CORE_MS_CYCLES + 1 cycles after the step
+starts. ``o_res_valid`` rises at most 24 cycles after the pulse, because the
+evaluation's delay line drains for EV_DELAY cycles after the clear. In the
+product a capture step therefore ends in a record within
+64 x 491,040 + 25 = 31,426,585 core cycles, about 64 ms.
+
+The value 64 leaves room for the longest capture step at the product rate,
+where a sample millisecond is also 491,040 core cycles. A step can wait for
+gnl_acq to finish its last pass (well under a millisecond), for a capture
+still running in gnl_dec (up to 1 ms of alignment and its 20 ms), for the
+alignment of its own start to a multiple of CAPTURE_ALIGN = 40,920 samples
+(up to 1 ms), and for its own 20 ms. That is about 43 ms at most, against at
+least 63 ms before the bound can fire. Tests that run the samples faster
+than real time only make captures shorter.
+
+Abandoned captures
+~~~~~~~~~~~~~~~~~~
+
+We do not stop gnl_dec's writer at the bound. gnl_dec runs on the core clock
+and raises ``i_cap_busy`` the cycle after ``o_cap_start`` whether or not
+samples come, so a capture started just as the samples stop is simply armed
+and busy, like any other capture that waits for samples. When the samples
+resume, the abandoned capture aligns or carries on, writes the snapshot and
+pulses ``i_cap_done`` (or ``i_cap_abort`` after a sample reset). Only
+ST_CAP_RUN looks at these pulses, and we are never in ST_CAP_RUN for an
+abandoned capture: a new capture starts only once ``i_cap_busy`` is low, and
+gnl_dec drops busy in the same cycle as it pulses done or abort. So the late
+pulse is dropped, no second record is made, and its snapshot is never read
+because the snapshot-valid flag stays clear until one of our own captures
+completes.
+
+As an example, say the samples stop 5 ms into the capture of a capture job,
+with a search queued behind it. The capture job ends with ACQ_ABORT_TIMEOUT
+about 64 ms after it started. The search is issued, finds the flag clear and
+waits in ST_CAP_WAIT with busy high. When the samples come back, the old
+capture needs its remaining 15 ms, the search's own capture aligns and takes
+20 ms, and the search then runs as usual on its own snapshot. If the samples
+stay away, the search ends with ACQ_ABORT_TIMEOUT 64 ms later, and so does
+every later job that needs a capture.
 
 Ports added to the plan
 -----------------------
@@ -350,6 +417,19 @@ Verification
        a re-dwell's capture, and the first segment's capture. Each aborted
        job must end in one ACQ_ABORT_RESTART record with zero peaks and
        counts, and the next job's record must match the model.
+   * - det_model_timeout
+     - The same bench with two passes held, built with CORE_MS_CYCLES = 500.
+       The stand-in leaves one capture busy with no end in each of four jobs:
+       a capture job's capture, the capture after the first segment of an
+       NC = 24 pass, the first test capture of a verification past the
+       snapshot, and a writer already busy before a search starts, so that no
+       capture is started. Each job must end in one ACQ_ABORT_TIMEOUT record
+       with zero peaks and counts, with the abort and the record in the
+       window given above (counted from acceptance for the busy writer, and
+       from ``o_cap_start`` otherwise). The abandoned capture then ends late
+       with a done or an abort, while the engine is idle or while the next
+       job waits for it, and every following job must match the model. A
+       record with no job open or a start while the writer is busy fails.
    * - det_model_saturated
      - The same bench with two passes held. A saturated lane at NC = 20, an
        NC = 40 dwell whose signal bin and both neighbours saturate so equal
