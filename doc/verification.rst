@@ -264,6 +264,14 @@ top_acq_timeout          A search with hand-off to channel 0 and a 2 ms confirma
                          ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
                          (491,040 cycles each) plus 2 cycles after it parked, carrying the model's search
                          result, and free its entry and the channel.
+top_acq_cap_timeout      Built with CORE_MS_CYCLES = 122,760, so that a core millisecond lasts about one
+                         sample millisecond at SAMPLE_DIV = 3, as in the product. A capture job with a
+                         search queued behind it, and the sample clock stops 5 ms into the capture. The
+                         capture job must end with an ACQ_ABORT_TIMEOUT record with zero peaks and counts
+                         between 63 and 64 core milliseconds plus 24 cycles after acceptance. The sample
+                         clock then runs again. The abandoned capture's late done must come before the
+                         search's own capture starts, and the search must end on its own snapshot with the
+                         model's result, with no third record.
 top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
                          NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
                          channel tracking. Passes, beats and result against the acquisition model, the

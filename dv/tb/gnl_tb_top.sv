@@ -2,13 +2,14 @@
 `timescale 1ps / 1ps
 
 module gnl_tb_top #(
-  parameter int unsigned NUM_LANES  = 8,
-  parameter int unsigned NUM_L1_CH  = 2,
-  parameter int unsigned NUM_L5_CH  = 1,
-  parameter bit          EN_L5      = 1'b1,
-  parameter bit          EN_MPMON   = 1'b1,
-  parameter int unsigned CODE_CHIPS = 1023,
-  parameter int unsigned JOB_DEPTH  = 8
+  parameter int unsigned NUM_LANES      = 8,
+  parameter int unsigned NUM_L1_CH      = 2,
+  parameter int unsigned NUM_L5_CH      = 1,
+  parameter bit          EN_L5          = 1'b1,
+  parameter bit          EN_MPMON       = 1'b1,
+  parameter int unsigned CODE_CHIPS     = 1023,
+  parameter int unsigned JOB_DEPTH      = 8,
+  parameter int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES
 );
   import gnl_pkg::*;
   import gnl_tb_pkg::*;
@@ -98,13 +99,14 @@ module gnl_tb_top #(
   );
 
   gnl_top #(
-    .NUM_LANES (NUM_LANES),
-    .NUM_L1_CH (NUM_L1_CH),
-    .NUM_L5_CH (NUM_L5_CH),
-    .EN_L5     (EN_L5),
-    .EN_MPMON  (EN_MPMON),
-    .CODE_CHIPS(CODE_CHIPS),
-    .JOB_DEPTH (JOB_DEPTH)
+    .NUM_LANES     (NUM_LANES),
+    .NUM_L1_CH     (NUM_L1_CH),
+    .NUM_L5_CH     (NUM_L5_CH),
+    .EN_L5         (EN_L5),
+    .EN_MPMON      (EN_MPMON),
+    .CODE_CHIPS    (CODE_CHIPS),
+    .JOB_DEPTH     (JOB_DEPTH),
+    .CORE_MS_CYCLES(CORE_MS_CYCLES)
   ) u_dut (
     .i_sample_clk    (sample_clk),
     .i_sample_rst_n  (sample_rst_n),

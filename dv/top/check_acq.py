@@ -233,6 +233,31 @@ def main():
             problems.append(f"search behind the aborted capture ended {summary[1:2]}")
         elif summary[1:2] != ["ABORT_RESTART"] and [c[0] for c in captures[1:2]] != ["cap_done"]:
             problems.append("the search behind the aborted capture ran without a capture of its own")
+    elif config["kind"] == "captimeout":
+        # The capture job ends at the core-clock bound with an empty record, the abandoned
+        # capture's late done changes nothing, and the search takes a capture after it
+        order = [e for e in events if e in ("cap_start", "cap_done", "cap_abort", "abort", "res")]
+        want_order = ["cap_start", "abort", "res", "cap_done", "cap_start", "cap_done", "res"]
+        if order != want_order:
+            problems.append(f"captures, aborts and results came as {order}, expected {want_order}")
+        if summary[:1] != ["ABORT_TIMEOUT"]:
+            problems.append(f"first record {summary[:1]}, expected ABORT_TIMEOUT")
+        else:
+            first = records[0]
+            for name in ("saturated", "handoff", "capture_sc", "floor", "threshold", "crossings", "tests_run",
+                         "tests_passed", "peaks_verified"):
+                if first[name] != 0:
+                    problems.append(f"timeout record {name} {first[name]}, expected 0")
+            if any(peak["value"] or peak["bin"] or peak["dopp"] for peak in first["peaks"]):
+                problems.append(f"timeout record peaks {first['peaks']}, expected none")
+            bound = config["cap_wait_ms"] * config["cap_core_ms"]
+            low, high = bound - config["cap_core_ms"], bound + 24
+            if not low < first["cycles"] <= high:
+                problems.append(f"timeout record after {first['cycles']} cycles, expected in ({low}, {high}]")
+        if summary[1:2] not in (["VERIFIED"], ["NOT_FOUND"]):
+            problems.append(f"search behind the timed-out capture ended {summary[1:2]}")
+        if len(records) != 2:
+            problems.append(f"{len(records)} results, expected 2")
     else:
         if summary[:1] != ["CAPTURED"]:
             problems.append(f"first record {summary[:1]}, expected CAPTURED")
@@ -245,6 +270,8 @@ def main():
 
     # The search job, bit for bit from its snapshot and descriptor
     searches = [r for r in records if r["status_name"] in ("VERIFIED", "NOT_FOUND", "ABORT_TIMEOUT", "ACQUIRED")]
+    if config["kind"] == "captimeout":
+        searches = [r for r in records[1:] if r["status_name"] in ("VERIFIED", "NOT_FOUND")]
     issued = done + queue
     if len(searches) == 1 and issued and issued[0].levels is not None and chips is not None:
         first = issued[0]

@@ -45,6 +45,7 @@ CASES = {
     "restart": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "order": dict(cn0=48.0, doppler=-1700.0, code=1010.4, bits=None, centre=0.0),
     "timeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "captimeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "handoff": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
 }
 
@@ -56,6 +57,11 @@ TRACK_MS = 5
 CORE_MS_CYCLES = 491040
 CONFIRM_MS = 2
 RECORD_SLACK = 400
+
+# Capture wait bound of gnl_det, doc/spec/det.rst (Capture wait bound). The test build
+# takes one core millisecond per sample millisecond at SAMPLE_DIV = 3, as in the product.
+CAP_WAIT_MS = 64
+CAP_CORE_MS = 122760
 
 
 def track_shadow(ch):
@@ -101,6 +107,9 @@ def main():
     # Signal: one PRN in 2 ADC steps of noise, with optional data bit flips
     rng = np.random.default_rng(args.seed)
     count = CAPTURE_SAMPLES + (5 + TRACK_MS) * 40920 * (args.kind == "handoff")
+    if args.kind == "captimeout":
+        # room for the search's own capture after the abandoned one, so the file does not wrap
+        count += 22 * 40920
     bits = None
     if case["bits"]:
         # One data edge, about 0.3 ms into the first captured millisecond
@@ -181,6 +190,22 @@ def main():
         read("STATUS", ST_SAMPLE_RESTART, ST_SAMPLE_RESTART)
         ops.append(f"WAITRECS ACQ 2 {capture_cycles + 200000}")
         expect_records = 2
+    elif args.kind == "captimeout":
+        # The samples stop 5 ms into a capture job's capture, so only the core-clock bound
+        # can end it. A search waits behind it. Once the timeout record is out the samples
+        # run again: the abandoned capture finishes unseen and the search captures after it.
+        signal_bin = int(round(2 * (case["code"] - 2.5))) % 2046
+        write("JOB_BINS", ((signal_bin - args.lanes) % 2046) | (2 * args.lanes << 16))
+        submit("capture")
+        submit("search")
+        ops.append("SAMPLES samples.txt")
+        ops.append(f"WAITF {6 * 40920 - 100} {capture_cycles}")
+        ops.append("SCLK 0")
+        ops.append(f"WAITRECS ACQ 1 {CAP_WAIT_MS * CAP_CORE_MS + RECORD_SLACK}")
+        ops.append("SCLK 1")
+        ops.append(f"WAITRECS ACQ 2 {2 * capture_cycles + 200000}")
+        read("JOBQ_STATUS", 0, 0xF)
+        expect_records = 2
     elif args.kind == "handoff":
         # Full range at the build's lanes, hand-off, and a few milliseconds of
         # the channel tracking, with the acquisition and tracking nets traced
@@ -235,7 +260,7 @@ def main():
 
     bin_count = args.lanes if args.kind in ("queue", "restart") else 2046
     start_bin = 0
-    if args.kind == "timeout":
+    if args.kind in ("timeout", "captimeout"):
         bin_count = 2 * args.lanes
         start_bin = (int(round(2 * (case["code"] - 2.5))) - args.lanes) % 2046
     search = dict(start_bin=start_bin, bin_count=bin_count, nc_ms=nc, a_tests=a_tests, b_needed=b_needed,
@@ -251,7 +276,7 @@ def main():
                             dc_shift=4)
         pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
     config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
-                  signal=case, search=search)
+                  signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS)
     pathlib.Path("acq_config.json").write_text(json.dumps(config, indent=1) + "\n")
     pathlib.Path("host.txt").write_text("\n".join(ops) + "\n")
     return 0
