@@ -418,8 +418,10 @@ Verification
        job must end in one ACQ_ABORT_RESTART record with zero peaks and
        counts, and the next job's record must match the model.
    * - det_model_timeout
-     - The same bench with two passes held, built with CORE_MS_CYCLES = 500.
-       The stand-in leaves one capture busy with no end in each of four jobs:
+     - The same bench with two passes held, built with CORE_MS_CYCLES = 100,
+       so the bound is 6,400 cycles and a normal capture step here takes up
+       to about 3,000. The stand-in leaves one capture busy with no end in
+       each of four jobs:
        a capture job's capture, the capture after the first segment of an
        NC = 24 pass, the first test capture of a verification past the
        snapshot, and a writer already busy before a search starts, so that no
@@ -428,8 +430,11 @@ Verification
        window given above (counted from acceptance for the busy writer, and
        from ``o_cap_start`` otherwise). The abandoned capture then ends late
        with a done or an abort, while the engine is idle or while the next
-       job waits for it, and every following job must match the model. A
-       record with no job open or a start while the writer is busy fails.
+       job waits for it, and every following job must match the model. The
+       last job is an NC = 64 search over three passes whose eleven capture
+       steps add up to more than the bound, so each step must count from
+       zero. A record with no job open or a start while the writer is busy
+       fails.
    * - det_model_saturated
      - The same bench with two passes held. A saturated lane at NC = 20, an
        NC = 40 dwell whose signal bin and both neighbours saturate so equal

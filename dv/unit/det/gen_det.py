@@ -138,6 +138,10 @@ JOBS_TIMEOUT = [
         new_capture=1, cap_stall=2, stall_end=1, stall_release=5, handoff_en=1, handoff_ch=2, seed=79),
     # a re-dwell on two captures of its own
     job(index=6, tag=0x607, nc_ms=3, sig_amp=0, attempts=2, alpha=60000, seed=81),
+    # NC = 64 over three passes, whose capture steps add up to more than the bound, so each
+    # step must count from zero
+    job(index=7, tag=0x608, nc_ms=64, v_ms=1, start_bin=7, bin_count=24, sig_bin=12, sig_amp=20, sig_k=0,
+        seed=83),
 ]
 
 
