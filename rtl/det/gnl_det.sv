@@ -58,9 +58,9 @@ module gnl_det
   localparam int unsigned CODE_BINS = 2 * CODE_CHIPS;
   localparam logic [2:0] COUNT_MAX = 3'd7;
   localparam logic [1:0] SETTLE_CYCLES = 2'd2;
-  // At the product rate a capture step takes at most about 42 ms (a running
-  // capture, the start alignment and our own 20 ms), so 64 is never reached
-  // while samples come.
+  // At the product rate a capture step takes at most about 43 ms (a capture
+  // still running in gnl_dec, our own alignment and our own 20 ms), so 64 is
+  // never reached while samples come.
   localparam int unsigned CAP_WAIT_MS = 64;
   localparam int unsigned CAP_MS_W = $clog2(CAP_WAIT_MS + 1);
   localparam int unsigned PRESCALE_W = (CORE_MS_CYCLES > 1) ? $clog2(CORE_MS_CYCLES) : 1;
