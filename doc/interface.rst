@@ -529,9 +529,9 @@ stopped. An entry that waits for a confirmation or serves a penalty therefore
 also counts core milliseconds, the ticks of one free-running prescaler of
 CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of gnl_top
 that is passed to gnl_time and gnl_det so that tests and proofs can make it
-small). When the entry has seen window_ms + 2 of
-these ticks (window_ms being ``confirm_ms`` or ``penalty_ms``) without its
-sample-counted window ending, the job ends:
+small). When the entry has seen window_ms + 2 of these ticks (window_ms being
+``confirm_ms`` or ``penalty_ms``) without its sample-counted window ending,
+the job ends:
 
 * A confirmation wait is treated like a false alarm for the channel, which is
   disabled with a CMT_DISABLE. No further attempt is made.

@@ -322,9 +322,7 @@ acceptance for a job's first capture. The first tick comes 1 to
 CORE_MS_CYCLES cycles later, so ``o_acq_abort`` is pulsed between
 63 x CORE_MS_CYCLES + 2 and 64 x CORE_MS_CYCLES + 1 cycles after the step
 starts. ``o_res_valid`` rises at most 24 cycles after the pulse, because the
-evaluation's delay line drains for EV_DELAY cycles after the clear. In the
-product a capture step therefore ends in a record within
-64 x 491,040 + 25 = 31,426,585 core cycles, about 64 ms.
+evaluation's delay line drains for EV_DELAY cycles after the clear.
 
 The value 64 leaves room for the longest capture step at the product rate,
 where a sample millisecond is also 491,040 core cycles. A step can wait for
