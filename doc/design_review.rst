@@ -427,3 +427,13 @@ Code review of the RTL
      - ``lib_req_ack_dst_reset_dup``, ``lib_req_ack_src_resets``,
        ``lib_req_ack_dst_resets_stall``, ``lib_req_ack_mixed_stall_dense``,
        ``lib_req_ack_near_equal``, formal ``req_ack`` prove and cover tasks
+   * - C29
+     - The ADC samples stop without a sample reset while gnl_det waits for a
+       capture. No done or abort comes, so the job, its queue entry and any
+       reserved hand-off channel are held for good.
+     - high
+     - Each capture step counts core milliseconds and after 64 ends the job
+       through the abort path in one ACQ_ABORT_TIMEOUT record with zero peaks.
+       A late done or abort of the abandoned capture is ignored, and the next
+       capture waits for busy low.
+     - ``det_model_timeout``, ``top_acq_cap_timeout``

@@ -153,7 +153,6 @@ found by a probe or by reasoning.
 | gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
 | gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 59 ps on the port-to-port path from `i_start` to `o_start_ready`. The whole design meets. |
 | Implementation figures | Synthesis, layout, equivalence and gate-level figures were measured before the last RTL changes (`doc/implementation.rst` lists them) and have not been rerun on them. No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only fakeregfile_64x64 model is not run by any test. `make gates-acq` takes about 95 minutes and is not in CI. |
-| Captures with samples stopped | The core-clock wait bound covers confirmation and penalty waits. A capture whose samples stop without a sample restart waits in gnl_det with no bound. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
