@@ -46,12 +46,14 @@ Simulation and lint use the behavioural model inside each wrapper. When the
 macro ``GNL_ASAP7_MACROS`` is defined and WIDTH x DEPTH exceeds 4,096 bits, the
 wrapper tiles ASAP7 macros instead. Smaller arrays stay as flops.
 
-A constant function in each wrapper picks the macro. For every macro in its
-table it counts the tiles (word columns times depth banks) and multiplies them
-by the macro's LEF footprint grown by the 2 um placement halo on each side.
-The macro with the least total wins, and the first one listed wins a tie. The
-halo counts because nothing else can be placed in it, and it keeps the wrapper
-from choosing dozens of tiny macros where one larger macro fits.
+Each wrapper keeps its own table of macros (words, bits and LEF footprint) and
+passes it to one constant function, ``best_kind`` in ``gnl_ram_pkg``, which
+both wrappers share. For every macro in the table it counts the tiles (word
+columns times depth banks) and multiplies them by the macro's LEF footprint
+grown by the 2 um placement halo on each side. The macro with the least total
+wins, and the first one listed wins a tie. The halo counts because nothing
+else can be placed in it, and it keeps the wrapper from choosing dozens of tiny
+macros where one larger macro fits.
 
 .. list-table::
    :header-rows: 1

@@ -20,10 +20,10 @@ trk: smtbmc yices
 trk_cover: smtbmc yices
 
 [script]
-latch: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
-latch_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
-trk: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
-trk_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
+latch: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
+latch_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
+trk: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
+trk_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
 latch: prep -top gnl_meas_latch_check
 latch_cover: prep -top gnl_meas_latch_check
 trk: prep -top gnl_meas_trk_check
@@ -45,6 +45,7 @@ opt_clean
 ../../rtl/pkg/gnl_pkg.sv
 ../../rtl/pkg/gnl_reg_pkg.sv
 ../../rtl/trk/gnl_trk_pkg.sv
+../../rtl/lib/gnl_ram_pkg.sv
 ../../rtl/lib/gnl_ram_1r1w.sv
 ../../rtl/time/gnl_time_base.sv
 ../../rtl/trk/gnl_trk_recip.sv

@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_1r1w.sv gnl_trk_dp.sv gnl_nco_epoch_check.sv --top gnl_nco_epoch_check
+read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_dp.sv gnl_nco_epoch_check.sv --top gnl_nco_epoch_check
 prep -top gnl_nco_epoch_check
 # Registers of the control pipe become plain flops, so a counterexample maps back to a trace
 memory_map
@@ -22,6 +22,7 @@ opt_clean
 [files]
 ../../rtl/pkg/gnl_pkg.sv
 ../../rtl/trk/gnl_trk_pkg.sv
+../../rtl/lib/gnl_ram_pkg.sv
 ../../rtl/lib/gnl_ram_1r1w.sv
 ../../rtl/trk/gnl_trk_dp.sv
 gnl_nco_epoch_check.sv

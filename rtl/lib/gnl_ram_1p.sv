@@ -22,55 +22,19 @@ module gnl_ram_1p #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // Macro table: words, bits, and the LEF footprint in nm
-  localparam int unsigned KINDS = 9;
-  localparam int unsigned KIND_DEPTH[KINDS] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int unsigned KIND_WIDTH[KINDS] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam int unsigned KIND_X_NM[KINDS] = '{
-      5510,
-      13110,
-      14630,
-      33250,
-      16720,
-      8360,
-      8930,
-      33250,
-      20330
+  // Macro table
+  localparam gnl_ram_pkg::macro_table_t MACROS = '{
+      0: '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},
+      1: '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},
+      2: '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},
+      3: '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},
+      4: '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},
+      5: '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},
+      6: '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},
+      7: '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},
+      8: '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600},
+      default: '0
   };
-  localparam int unsigned KIND_Y_NM[KINDS] = '{
-      11200,
-      6000,
-      6000,
-      46800,
-      21600,
-      42000,
-      42000,
-      84000,
-      166600
-  };
-
-  // Placement keeps a 2 um halo round every macro, so the halo counts as area
-  localparam int unsigned HALO_NM = 2000;
-
-  function automatic int unsigned best_kind();
-    longint unsigned best_area = '1;
-    int unsigned best = 0;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      longint unsigned tiles;
-      longint unsigned area;
-      int unsigned cols;
-      int unsigned rows;
-      cols  = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
-      rows  = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
-      tiles = 64'(cols) * 64'(rows);
-      area  = tiles * 64'(KIND_X_NM[kind] + 2 * HALO_NM) * 64'(KIND_Y_NM[kind] + 2 * HALO_NM);
-      if (area < best_area) begin
-        best_area = area;
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
 
   if (!USE_MACRO) begin : g_model
     logic [WIDTH-1:0] mem          [DEPTH];
@@ -89,9 +53,9 @@ module gnl_ram_1p #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned MW = KIND_WIDTH[KIND];
-    localparam int unsigned MD = KIND_DEPTH[KIND];
+    localparam int unsigned KIND = gnl_ram_pkg::best_kind(WIDTH, DEPTH, MACROS);
+    localparam int unsigned MW = MACROS[KIND].width;
+    localparam int unsigned MD = MACROS[KIND].depth;
     localparam int unsigned MAW = $clog2(MD);
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;

@@ -24,35 +24,13 @@ module gnl_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // Register-file table: words, bits, and the LEF footprint in nm
-  localparam int unsigned KINDS = 3;
-  localparam int unsigned KIND_DEPTH[KINDS] = '{32, 64, 128};
-  localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
-  localparam int unsigned KIND_X_NM[KINDS] = '{6080, 8360, 8360};
-  localparam int unsigned KIND_Y_NM[KINDS] = '{16800, 28000, 33600};
-
-  // Placement keeps a 2 um halo round every macro, so the halo counts as area
-  localparam int unsigned HALO_NM = 2000;
-
-  function automatic int unsigned best_kind();
-    longint unsigned best_area = '1;
-    int unsigned best = 0;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      longint unsigned tiles;
-      longint unsigned area;
-      int unsigned cols;
-      int unsigned rows;
-      cols  = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
-      rows  = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
-      tiles = 64'(cols) * 64'(rows);
-      area  = tiles * 64'(KIND_X_NM[kind] + 2 * HALO_NM) * 64'(KIND_Y_NM[kind] + 2 * HALO_NM);
-      if (area < best_area) begin
-        best_area = area;
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
+  // Register-file table
+  localparam gnl_ram_pkg::macro_table_t MACROS = '{
+      0: '{depth: 32, width: 46, x_nm: 6080, y_nm: 16800},
+      1: '{depth: 64, width: 64, x_nm: 8360, y_nm: 28000},
+      2: '{depth: 128, width: 64, x_nm: 8360, y_nm: 33600},
+      default: '0
+  };
 
   if (!USE_MACRO) begin : g_model
     logic [WIDTH-1:0] mem          [DEPTH];
@@ -70,9 +48,9 @@ module gnl_ram_1r1w #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned MW = KIND_WIDTH[KIND];
-    localparam int unsigned MD = KIND_DEPTH[KIND];
+    localparam int unsigned KIND = gnl_ram_pkg::best_kind(WIDTH, DEPTH, MACROS);
+    localparam int unsigned MW = MACROS[KIND].width;
+    localparam int unsigned MD = MACROS[KIND].depth;
     localparam int unsigned MAW = $clog2(MD);
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
