@@ -29,9 +29,8 @@ disturb ``o_rdata``.
      - i_clk, i_rst_n, i_we, i_waddr, i_wdata, i_re, i_raddr, o_rdata
 
 ``i_rst_n`` resets the wrapper's own control state in the macro path (the
-registered read strobe and bank). It defaults to 1 when left open, so a unit
-that does not connect it still builds, but its RAM control state then has no
-reset. Units should connect it. The stored words are never reset, and
+registered read strobe and bank). The port has no default, so every instance
+connects it to its unit's reset. The stored words are never reset, and
 ``o_rdata`` is unknown until the first read.
 
 Reading the address that ``gnl_ram_1r1w`` writes in the same cycle is illegal
