@@ -29,9 +29,8 @@ disturb ``o_rdata``.
      - i_clk, i_rst_n, i_we, i_waddr, i_wdata, i_re, i_raddr, o_rdata
 
 ``i_rst_n`` resets the wrapper's own control state in the macro path (the
-registered read strobe and bank). It defaults to 1 when left open, so a unit
-that does not connect it still builds, but its RAM control state then has no
-reset. Units should connect it. The stored words are never reset, and
+registered read strobe and bank). The port has no default, so every instance
+connects it to its unit's reset. The stored words are never reset, and
 ``o_rdata`` is unknown until the first read.
 
 Reading the address that ``gnl_ram_1r1w`` writes in the same cycle is illegal
@@ -46,12 +45,14 @@ Simulation and lint use the behavioural model inside each wrapper. When the
 macro ``GNL_ASAP7_MACROS`` is defined and WIDTH x DEPTH exceeds 4,096 bits, the
 wrapper tiles ASAP7 macros instead. Smaller arrays stay as flops.
 
-A constant function in each wrapper picks the macro. For every macro in its
-table it counts the tiles (word columns times depth banks) and multiplies them
-by the macro's LEF footprint grown by the 2 um placement halo on each side.
-The macro with the least total wins, and the first one listed wins a tie. The
-halo counts because nothing else can be placed in it, and it keeps the wrapper
-from choosing dozens of tiny macros where one larger macro fits.
+Each wrapper keeps its own table of macros (words, bits and LEF footprint) and
+passes it to one constant function, ``best_kind`` in ``gnl_ram_pkg``, which
+both wrappers share. For every macro in the table it counts the tiles (word
+columns times depth banks) and multiplies them by the macro's LEF footprint
+grown by the 2 um placement halo on each side. The macro with the least total
+wins, and the first one listed wins a tie. The halo counts because nothing
+else can be placed in it, and it keeps the wrapper from choosing dozens of tiny
+macros where one larger macro fits.
 
 .. list-table::
    :header-rows: 1
