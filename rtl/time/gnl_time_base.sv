@@ -233,6 +233,9 @@ module gnl_time_base
 
   // Measurement epochs. The epoch SC is kept registered one cycle behind the
   // pair count, so we make no decision in the cycle after the count moves.
+  // SC is registered before the lead add, because the 64-bit carry chain does
+  // not fit behind a port. The lead therefore compares an SC two cycles old.
+  logic [SC_W-1:0] sc_r;
   logic [SC_W-1:0] next_sc_r;
   logic            next_stale_r;
   logic [SC_W-1:0] sc_lead_r;
@@ -263,6 +266,7 @@ module gnl_time_base
       meas_skipped_r <= '0;
       next_sc_r <= '0;
       next_stale_r <= 1'b1;
+      sc_r <= '0;
       sc_lead_r <= '0;
       meas_en_r <= 1'b0;
       o_meas_arm <= 1'b0;
@@ -271,7 +275,8 @@ module gnl_time_base
     end else begin
       next_sc_r <= (meas_next_r << 4) + (meas_next_r << 2);
       next_stale_r <= advance || (write_ok && offset == REG_MEAS_NEXT_HI[7:0]);
-      sc_lead_r <= i_sc + SC_W'(MEAS_LEAD);
+      sc_r <= i_sc;
+      sc_lead_r <= sc_r + SC_W'(MEAS_LEAD);
       meas_en_r <= i_meas_en;
       if (arm) o_meas_arm <= 1'b1;
       else if (i_meas_done) o_meas_arm <= 1'b0;

@@ -315,6 +315,7 @@ module gnl_time_chan
   logic taps_bad;
   logic code_bad;
   logic margin_bad;
+  logic [SC_W-1:0] sc_r;
   logic [SC_W-1:0] sc_margin_r;
 
   always_comb begin
@@ -333,9 +334,15 @@ module gnl_time_chan
     margin_bad = (staged_start < sc_margin_r);
   end
 
+  // SC is registered ahead of the margin add, which does not fit behind a port
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sc_margin_r <= '0;
-    else sc_margin_r <= i_sc + SC_W'(START_MARGIN);
+    if (!i_rst_n) begin
+      sc_r <= '0;
+      sc_margin_r <= '0;
+    end else begin
+      sc_r <= i_sc;
+      sc_margin_r <= sc_r + SC_W'(START_MARGIN);
+    end
   end
 
   logic unused_bits;
