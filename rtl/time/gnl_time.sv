@@ -279,6 +279,32 @@ module gnl_time
       .o_evt_meas_rec  (evt_meas_rec)
   );
 
+  // Result input stage. gnl_det holds a result until it is taken, so the
+  // queue sees it from its second cycle on through a registered copy, and
+  // o_res_ready follows one cycle after the queue has taken it. Each result
+  // bit then meets one flop at the port, and o_res_ready comes straight from a
+  // flop, because the queue's own ready runs through the record master.
+  logic        res_seen_r;
+  logic        res_taken_r;
+  acq_result_t res_r;
+  logic        jobq_res_valid;
+  logic        jobq_res_ready;
+
+  assign jobq_res_valid = res_seen_r && !res_taken_r;
+  assign o_res_ready = res_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_seen_r <= 1'b0;
+      res_taken_r <= 1'b0;
+      res_r <= '0;
+    end else begin
+      res_seen_r <= i_res_valid && !o_res_ready;
+      res_taken_r <= jobq_res_valid && jobq_res_ready;
+      res_r <= i_res;
+    end
+  end
+
   // Job queue
   logic                    reserve_valid;
   logic        [ CH_W-1:0] reserve_ch;
@@ -321,9 +347,9 @@ module gnl_time
       .o_job_valid    (o_job_valid),
       .o_job          (o_job),
       .i_job_ready    (i_job_ready),
-      .i_res_valid    (i_res_valid),
-      .i_res          (i_res),
-      .o_res_ready    (o_res_ready),
+      .i_res_valid    (jobq_res_valid),
+      .i_res          (res_r),
+      .o_res_ready    (jobq_res_ready),
       .i_confirm_valid(i_confirm_valid),
       .i_confirm      (i_confirm),
       .o_rec_valid    (arec_valid),
@@ -472,5 +498,15 @@ module gnl_time
     events[ST_PPS] = evt_pps;
     events[ST_CMT_DONE] = evt_cmt_done;
   end
+
+`ifndef SYNTHESIS
+  // The result must hold while it waits, because the queue sees its registered copy
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_res_valid && !o_res_ready |=> i_res_valid && $stable(
+      i_res
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_seen_r |-> i_res_valid && res_r == i_res);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_ready |-> i_res_valid);
+`endif
 
 endmodule

@@ -210,6 +210,25 @@ module gnl_time_chan
       .o_rdata(ram_rdata)
   );
 
+  // A start is looked at from its second cycle on, through a registered copy,
+  // so neither o_start_ready nor the start checks depend on a port in their
+  // own cycle. gnl_loop holds the request stable until it is taken.
+  logic       start_seen_r;
+  start_req_t start_q_r;
+  logic       start_known;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= 1'b0;
+      start_q_r <= '0;
+    end else begin
+      start_seen_r <= i_start_valid && !o_start_ready;
+      start_q_r <= i_start;
+    end
+  end
+
+  assign start_known = start_seen_r && (32'(start_q_r.ch) < NUM_CH);
+
   // A bus request that arrives while the engine is busy is held here
   logic        held_req_r;
   logic [15:0] held_addr_r;
@@ -222,7 +241,7 @@ module gnl_time_chan
   logic        fa_take;
   logic        start_ok;
 
-  assign start_ok = i_start_valid && (32'(i_start.ch) < NUM_CH) && !pending_all[i_start.ch];
+  assign start_ok = start_known && !pending_all[start_q_r.ch];
   assign fa_take = (state_r == E_IDLE) && i_fa_valid;
   assign start_take = (state_r == E_IDLE) && !i_fa_valid && start_ok;
   assign host_take = (state_r == E_IDLE) && !i_fa_valid && !start_ok && (i_req || held_req_r);
@@ -464,12 +483,12 @@ module gnl_time_chan
             state_r <= E_EMIT;
           end else if (start_take) begin
             op_r <= OP_START;
-            ch_r <= i_start.ch;
-            start_r <= i_start;
+            ch_r <= start_q_r.ch;
+            start_r <= start_q_r;
             kind_r <= CMT_START;
             // Refused, stale or late starts are taken and dropped
-            if (i_start.refused || i_start.start_sc < sc_margin_r
-                || (32'(i_start.ch) >= NUM_L1_CH && i_start.gen != gen_r[i_start.ch])) begin
+            if (start_q_r.refused || start_q_r.start_sc < sc_margin_r
+                || (32'(start_q_r.ch) >= NUM_L1_CH && start_q_r.gen != gen_r[start_q_r.ch])) begin
               state_r <= E_IDLE;
             end else begin
               state_r <= E_READ;
@@ -770,8 +789,8 @@ module gnl_time_chan
     o_seed.code_bias = code_bias_r;
 
     o_fa_ready = fa_take;
-    o_start_ready = (state_r == E_IDLE) && !i_fa_valid && i_start_valid
-                    && ((32'(i_start.ch) >= NUM_CH) || start_ok);
+    o_start_ready = (state_r == E_IDLE) && !i_fa_valid && start_seen_r
+                    && (!start_known || !pending_all[start_q_r.ch]);
   end
 
 `ifndef SYNTHESIS
@@ -785,6 +804,13 @@ module gnl_time_chan
       o_seed
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_req |=> !o_stat_req);
+  // The start request must hold while it waits, because ready is built from its registered copy
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_valid && !o_start_ready |=> i_start_valid && $stable(
+      i_start
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_seen_r |-> i_start_valid && start_q_r == i_start);
 `endif
 
 endmodule
