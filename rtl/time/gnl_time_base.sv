@@ -303,7 +303,23 @@ module gnl_time_base
     end
   end
 
-  // Latch buffer
+  // Latch buffer. A record is written one cycle after it arrives, so each
+  // input bit meets one flop at the port rather than every buffer word. gnl_trk
+  // raises done at least one cycle after its last record, so the write lands
+  // by the time the drain starts.
+  logic  meas_valid_r;
+  meas_t meas_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meas_valid_r <= 1'b0;
+      meas_r <= '0;
+    end else begin
+      meas_valid_r <= i_meas_valid;
+      if (i_meas_valid) meas_r <= i_meas;
+    end
+  end
+
   logic  buf_re;
   meas_t buf_rdata;
   logic  rd_pending_r;
@@ -316,9 +332,9 @@ module gnl_time_base
   ) u_latch_buf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_meas_valid),
+      .i_we   (meas_valid_r),
       .i_waddr(fill_r[$clog2(NUM_CH)-1:0]),
-      .i_wdata(i_meas),
+      .i_wdata(meas_r),
       .i_re   (buf_re),
       .i_raddr(drain_r[$clog2(NUM_CH)-1:0]),
       .o_rdata(buf_rdata)
@@ -339,7 +355,7 @@ module gnl_time_base
       o_evt_meas_rec <= 1'b0;
     end else begin
       o_evt_meas_rec <= 1'b0;
-      if (i_meas_valid) fill_r <= fill_r + 1'b1;
+      if (meas_valid_r) fill_r <= fill_r + 1'b1;
 
       rd_pending_r <= buf_re;
       if (buf_re) drain_r <= drain_r + 1'b1;
@@ -377,6 +393,8 @@ module gnl_time_base
 `ifndef SYNTHESIS
   // The latch buffer is written only for an armed epoch and never overfills
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_valid |-> mstate_r == M_ARMED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meas_valid_r |-> mstate_r == M_ARMED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_valid |-> !i_meas_done);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= NUM_CH);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_mrec_valid && !i_mrec_ready |=> o_mrec_valid && $stable(

@@ -156,6 +156,22 @@ module gnl_time_rec
   logic                   corr_pop;
   assign rec_corr_all = (1 << CH_W)'(i_rec_corr);
 
+  // Correlation input register. Each dump goes through one register before the
+  // FIFO, so an input bit meets one flop rather than every FIFO entry and hold
+  // repair at the port stays small. The record option is read on arrival.
+  logic  corr_in_valid_r;
+  corr_t corr_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_in_valid_r <= 1'b0;
+      corr_in_r <= '0;
+    end else begin
+      corr_in_valid_r <= i_corr_valid && rec_corr_all[i_corr.dump.ch];
+      if (i_corr_valid) corr_in_r <= i_corr;
+    end
+  end
+
   // Correlation FIFO, filled without backpressure
   corr_t [CORR_DEPTH-1:0] cfifo_r;
   logic  [           1:0] cf_rd_r;
@@ -165,7 +181,7 @@ module gnl_time_rec
   logic                   corr_push;
   logic                   corr_overflow;
 
-  assign corr_take = i_corr_valid && rec_corr_all[i_corr.dump.ch];
+  assign corr_take = corr_in_valid_r;
   assign corr_overflow = corr_take && (cf_count_r == 3'(CORR_DEPTH)) && !corr_pop;
   assign corr_push = corr_take && !corr_overflow;
 
@@ -208,7 +224,7 @@ module gnl_time_rec
       cf_count_r <= '0;
     end else begin
       if (corr_push) begin
-        cfifo_r[cf_wr_r] <= i_corr;
+        cfifo_r[cf_wr_r] <= corr_in_r;
         cf_wr_r <= cf_wr_r + 2'd1;
       end
       if (corr_pop) cf_rd_r <= cf_rd_r + 2'd1;
