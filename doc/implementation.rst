@@ -49,7 +49,8 @@ Timing fixes
 ------------
 
 Two paths missed the clock when the units were first synthesized on their
-own. Both were fixed in the RTL, and neither unit computes any value differently.
+own, and gnl_time missed setup and hold in layout. All three were fixed in the
+RTL, and no unit computes any value differently.
 
 gnl_dfft (8 ps short)
     The floor sum's first pair add read ``sum_r``, which also drives the
@@ -66,6 +67,21 @@ gnl_loop (37 ps short)
     a port-to-port path. Each ready is now built from registered state, the
     valids ahead of it and its own channel compare. Assertions check that each
     ready equals the dispatcher's pick.
+gnl_time (layout, 30 ps setup and 124 ps hold short)
+    Three wide inputs were written straight into storage: the acquisition
+    results into all eight job entries, the measurement records into every
+    word of the latch buffer and the correlation dumps into every entry of the
+    record FIFO, about 7,400 flops in all. Hold repair has to delay each of
+    those flops' inputs, and it stopped at its buffer limit. Each of these
+    inputs now goes through one register first, so the records reach their
+    storage one cycle later. SC is registered before the two 64-bit adds
+    behind it (the epoch lead and the start margin), so both checks compare
+    with an SC one cycle older than before. Loop starts and acquisition
+    results are held by their senders until taken, so gnl_time now checks a
+    copy registered in the request's first cycle, and ``o_res_ready`` rises
+    from a flop one cycle after the queue has taken the result. Neither
+    ready depends on a port in its own cycle any more, and assertions check
+    that each request holds while it waits.
 
 RAM macros
 ----------
@@ -331,10 +347,10 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - equal
      - 2 fakeram7_128x64
    * - gnl_time
-     - 90,914
-     - 20,177
-     - -30 / -124
-     - 204 / -98
+     - 85,760
+     - 22,012
+     - 22 / 46
+     - 247 / 10
      - clean
      - equal
      - 1 fakeram7_256x32
@@ -343,21 +359,23 @@ Cells are the standard cells after routing, fillers and taps left out, and the
 core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
-Each figure comes from ``make pnr-<unit>`` on the current RTL, and nine
-units meet every target. gnl_acq, gnl_loop, gnl_trk and gnl_time were laid
-out for the first time with the new macro choice. gnl_time meets routing and
-equivalence but not timing. Its worst hold paths run from the wide record
-inputs (``i_corr``) straight into the record FIFO registers of ``u_rec``, and
-8,448 endpoints failed hold after global routing. The unit constraints launch
-an input 20 ps after an ideal clock edge, while the worst register captures
-319 ps after that edge through the clock tree of gnl_time. Hold repair
-stopped at its buffer limit (15,204 buffers) with 124 ps still missing, and
-the buffers it added on ``i_sc`` pushed the setup path from ``i_sc`` to
-``u_base.sc_lead_r`` 30 ps past the clock. A trial outside the repository timed the ports
-against a virtual clock that took the spread of the unit's own register clock
-latency after clock tree synthesis (80.9 ps early, 356.2 ps late). That made
-hold worse (-259 ps at BC), so it was not kept. Both misses need a change in gnl_time or in how the unit
-constraints model a neighbour's clock, and neither was made here.
+Each figure comes from ``make pnr-<unit>``, and every unit meets every
+target. The gnl_time row was measured on commit 2c0ef85, after the timing fix
+above. The other rows predate the later RTL changes listed at the top of this
+page. gnl_acq, gnl_loop, gnl_trk and gnl_time were laid out for the first time
+with the new macro choice.
+
+Note that gnl_time still needs far more hold buffers than the other units:
+about 13,300 after clock tree synthesis and 5,600 more after global routing.
+The unit constraints launch an input 20 ps after an ideal clock edge, while
+the registers of gnl_time capture about 200 ps after that edge through the
+unit's own clock tree (190 to 220 ps at the slow corner after routing), so
+every flop fed from a port needs that delay added.
+Before the fix, about 7,400 such flops sat behind the three wide record inputs
+and repair ran out of buffers (15,204, with 124 ps of hold still missing). A
+trial outside the repository timed the ports against a virtual clock with the
+spread of the unit's own clock latency (80.9 ps early, 356.2 ps late), which
+made hold worse (-259 ps at BC), so the constraints were left as they are.
 
 Gate level
 ----------
