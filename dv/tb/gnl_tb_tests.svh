@@ -64,6 +64,10 @@
   //   WAITF entry cycles          wait until SC reaches the pop of this sample file entry, decimal
   //   SCLK on                     stop (0) or run (1) the sample clock
   //   WAITREG addr data mask cyc  poll a register until it matches under the mask, cycles decimal
+  //   STALLRS pre hold post       sample reset with the core clock stopped around it, in sample edges
+  //   STALLRC pre hold post       core reset (hold in core cycles) with the sample clock stopped
+  //                               around it (pre and post in sample periods), decimal
+  //   POPS file                   log every popped sample and reset to a file
   int unsigned write_cycles_base = 0;
   int unsigned write_cycles_max = 0;
 
@@ -271,6 +275,19 @@
             end
             wait_core(60);
           end
+        end
+        "STALLRS": begin
+          void'($sscanf(line, "%s %d %d %d", op, a, b, c));
+          reset_sample_stalled(a, b, c);
+        end
+        "STALLRC": begin
+          void'($sscanf(line, "%s %d %d %d", op, a, b, c));
+          reset_core_stalled(a, b, c);
+        end
+        "POPS": begin
+          void'($sscanf(line, "%s %s", op, text));
+          pop_fd = $fopen(text, "w");
+          if (pop_fd == 0) tb_fail($sformatf("line %0d: cannot write %s", line_no, text));
         end
         default: tb_fail($sformatf("line %0d: unknown operation %s", line_no, op));
       endcase

@@ -426,6 +426,24 @@ module gnl_tb_top #(
     end
   end
 
+  // Pop log: every popped sample as gnl_fe presents it, the ADC model's
+  // sample count at the pop, and each reset of either domain
+  int pop_fd = 0;
+  bit pop_core_reset = 0;
+
+  always @(posedge core_clk) begin
+    iq_t fe_l1;
+    iq_t fe_l5;
+    fe_l1 = u_dut.fe_l1;
+    fe_l5 = u_dut.fe_l5;
+    if (pop_fd != 0 && !core_rst_n && !pop_core_reset) $fwrite(pop_fd, "C %0d\n", u_adc.index);
+    pop_core_reset = !core_rst_n;
+    if (pop_fd != 0 && core_rst_n && u_dut.fe_valid === 1'b1) begin
+      $fwrite(pop_fd, "P %0d %0d %0d %0d %0d %0d %0d\n", u_dut.sc, int'(fe_l1.i), int'(fe_l1.q), int'(fe_l5.i),
+              int'(fe_l5.q), u_dut.fe_tmark, u_adc.index);
+    end
+  end
+
   // Record collection
   gnl_record_monitor monitor;
 
@@ -462,6 +480,45 @@ module gnl_tb_top #(
     sample_rst_n <= 1'b1;
   endtask
 
+  // Sample reset with the core clock stopped from pre sample edges before it
+  // until post edges after it. The ADC model's count at the assertion and at
+  // the release goes to the pop log.
+  task automatic reset_sample_stalled(int unsigned pre, int unsigned hold, int unsigned post);
+    @(posedge sample_clk);
+    core_clk_hold = 1;
+    repeat (pre) @(posedge sample_clk);
+    sample_rst_n <= 1'b0;
+    #1;
+    if (pop_fd != 0) $fwrite(pop_fd, "SA %0d\n", u_adc.index);
+    repeat (hold) @(posedge sample_clk);
+    sample_rst_n <= 1'b1;
+    #1;
+    if (pop_fd != 0) $fwrite(pop_fd, "SR %0d\n", u_adc.index);
+    repeat (post) @(posedge sample_clk);
+    core_clk_hold = 0;
+    @(posedge core_clk);
+  endtask
+
+  // Core reset with the sample clock stopped from pre sample periods before
+  // it until post periods after it. The task returns at the release, so the
+  // next access lands in the first cycle out of reset while the sample clock
+  // is still stopped.
+  task automatic reset_core_stalled(int unsigned pre, int unsigned hold, int unsigned post);
+    @(posedge sample_clk);
+    #1;
+    sample_clk_hold = 1;
+    repeat (pre * sample_div) @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    repeat (hold) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    fork
+      begin
+        repeat (post * sample_div) @(posedge core_clk);
+        sample_clk_hold = 0;
+      end
+    join_none
+  endtask
+
   task automatic wait_core(longint cycles);
     repeat (cycles) @(posedge core_clk);
   endtask
@@ -483,6 +540,7 @@ module gnl_tb_top #(
     run_test(test_name);
     if (trace) close_traces();
     if (monitor != null) monitor.close_log();
+    if (pop_fd != 0) $fclose(pop_fd);
     tb_finish(test_name);
     $finish;
   end
