@@ -148,18 +148,22 @@ def main():
         sample resets."""
         burst = []
         if args.kind == "mixed":
-            # The core reset aims at the read side's acknowledge of the first
-            # handshake, and the core clock stops again a few cycles later
+            # The core reset lands while the read side acknowledges the first
+            # handshake and the write side has not yet seen it, so the write
+            # side sees the acknowledge high, low and high. The core clock then
+            # stops before the read side sees the request drop, and the second
+            # sample reset comes three or more edges into that stop.
             stalled_reset("sample", burst)
-            gap = int(rng.integers(1, 13))
-            hold = int(rng.integers(1, 5))
+            gap = int(rng.integers(0, 9))
+            hold = int(rng.integers(1, 4))
             script.op(f"WAIT {gap}")
             script.op(f"RC {hold}")
             burst.append(dict(domain="core", pre=0, hold=hold, post=0, gap=gap))
-            gap = int(rng.integers(1, 7))
+            gap = int(rng.integers(0, 3))
+            pre, hold, post = int(rng.integers(3, 6)), int(rng.integers(1, 4)), int(rng.integers(2, 7))
             script.op(f"WAIT {gap}")
-            stalled_reset("sample", burst)
-            burst[-1]["gap"] = gap
+            script.op(f"STALLRS {pre} {hold} {post}")
+            burst.append(dict(domain="sample", pre=pre, hold=hold, post=post, gap=gap))
             return burst
         for k in range(int(rng.integers(2, 4))):
             if k:
@@ -194,7 +198,7 @@ def main():
     traffic_jobs = 2
     resets = []
     for k in range(args.resets):
-        low, high = (ms_cycles // 4, ms_cycles // 2) if args.kind == "mixed" else (3 * ms_cycles // 2, 3 * ms_cycles)
+        low, high = (ms_cycles // 10, ms_cycles // 4) if args.kind == "mixed" else (3 * ms_cycles // 2, 3 * ms_cycles)
         wait = int(rng.integers(low, high))
         script.op(f"WAIT {wait}")
         if args.kind == "sample":
