@@ -40,7 +40,12 @@ Scoreboard          Compares records with the model's expected records, in order
 Watchdog            Fails the test after ``+MAX_CYCLES`` core cycles.
 SC checker          Every pop must carry the SC after the previous one, except across a core reset.
 Reset tasks         Core or sample reset alone, returning in the cycle the reset is released, so
-                    the next access lands in the first cycle after it.
+                    the next access lands in the first cycle after it. The stalled variants stop
+                    the other domain's clock for a given number of sample periods before and after
+                    the reset. A stalled core reset still returns at its release, so the next
+                    access lands in the first cycle with the sample clock stopped.
+Pop log             ``POPS`` logs every popped sample with its SC and the ADC model's sample count
+                    at the pop, and every reset of either domain with that count.
 Traces              The nets between units that the checkers read: front-end samples with SC,
                     gnl_imit outputs of both bands counted from reset (which is their SC), pairs,
                     snapshot writes, capture events, code buffer writes, passes, corner-turn beats,
@@ -196,6 +201,32 @@ top_reset_alone          Sample reset alone in mid-traffic sets SAMPLE_RESTART a
 top_reset_record         A core reset with a record burst cut after three W beats and B responses delayed.
                          The next job's record must arrive whole and the write pointer must move by one
                          (finding L5).
+top_reset_stall_sample   Five bursts of two or three sample resets a few core cycles apart, at seeded times
+                         under traffic (captures and a search queued, channel 0 tracking), and one more
+                         burst while the final search reads the snapshot. The core clock stops from up to
+                         three sample edges before each reset until two to six edges after it. Every pop
+                         must be the next ADC sample, or after a reset a later one taken after the
+                         release, so a missed FIFO reset shows as a repeated or unknown sample. After each
+                         burst SAMPLE_RESTART and its interrupt are set, SAMPLES_LOST is clear and
+                         TIMEBASE.VALID is cleared. Every traffic job ends in one record, and an
+                         ACQ_ABORT_RESTART record carries zero results. The final capture and full-range
+                         search, every pair, the dumps and updates of channel 0 (across the resets) and
+                         channel 1, and every record must equal the chained models fed with the popped
+                         samples.
+top_reset_stall_core     The same traffic with bursts of core resets while the sample clock is stopped
+                         around them. The first access after each burst lands in the first core cycle with
+                         the sample clock still stopped, registers read their reset values, the first
+                         sample after each reset has SC 0 and was taken after the reset, and no
+                         SAMPLE_RESTART or ACQ_ABORT_RESTART appears. After the last reset a capture, a
+                         full-range search and channel 1 are checked as above.
+top_reset_stall_mixed    Forty bursts, each a stalled sample reset, then a core reset of one to three cycles
+                         up to eight cycles after the core clock restarts (while the read side acknowledges
+                         the FIFO handshake), then a second sample reset three to five edges into a core
+                         clock stop that starts up to two cycles after the core reset. This is the order
+                         in which a stale acknowledge could close a write reset the read side never saw.
+                         The pops, SAMPLES_LOST and the final acquisition and tracking are checked as in
+                         top_reset_stall_core. SAMPLE_RESTART is not checked after these bursts (see Open
+                         cases).
 top_sample_path          About 21,800 samples of noise with a DC offset and a strong C/A signal on L1 and
                          noise on L5. Every front-end output, every gnl_imit output (with its blank flag)
                          and every L1 and L5 pair is compared with the model bit for bit, together with
@@ -296,7 +327,7 @@ Review findings
 =======  ================================================================================
 Finding  Covered by
 =======  ================================================================================
-L1       top_reset_alone (sample reset alone, SC checker, SAMPLE_RESTART)
+L1       top_reset_alone (sample reset alone, SC checker, SAMPLE_RESTART), top_reset_stall_sample
 L5       top_reset_alone, top_reset_record
 B4       top_model_stats (NC = 1 with alpha 4.5, and the Erlang tail at NC = 10)
 B5, B7   top_sample_path at SAMPLE_DIV = 3
@@ -478,6 +509,25 @@ each with its reason there and a line in the README's known issues:
 ``loop_fll_pullin`` and ``track_dll_pullin`` (the loop design, the model
 agrees), and ``fsva_fifo_stale_ack`` with the proof tasks ``fifo_order_free``
 and ``fifo_order_prove`` (the FIFO's reset handshake).
+
+The stalled-reset tests check only what the interface specification states
+about a reset of one domain. It leaves these cases open, so the tests accept
+either outcome or assume the one given here:
+
+* A sample reset that arrives while the FIFO handshake of a core reset is still
+  open may or may not count as a sample restart (``SAMPLE_RESTART``,
+  ``TIMEBASE.VALID`` and the capture abort). ``top_reset_stall_mixed`` does not
+  check them.
+* No bound is given on the samples a restart loses. The tests check only that
+  the stream resumes with a sample taken after the release, and the checker
+  prints each gap in its summary line.
+* A capture waiting for its aligned start, and a search taking its own capture,
+  are not said to be in progress or not. Traffic jobs may end as
+  ``ACQ_CAPTURED``, ``ACQ_ABORT_RESTART``, ``ACQ_VERIFIED`` or ``ACQ_NOT_FOUND``,
+  one record each.
+* A search reading the snapshot and a tracking channel are assumed to run on
+  through a sample restart unchanged. The search must equal the model from its
+  snapshot, and the channel the model fed with the popped samples, gap and all.
 
 Level loops that run (rather than frozen steps) are checked only in the decimator's
 unit tests, because the moment a released loop starts is not visible at the
