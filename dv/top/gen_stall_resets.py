@@ -38,10 +38,6 @@ FINAL_TAG = 0x200
 TRACK_MS = 4
 
 
-def rate_word(hz):
-    return int(round(hz / (40.92e6 / 20) * 2 ** 32)) & 0xFFFFFFFF
-
-
 def search_job(tag, start_bin, bin_count):
     return dict(start_bin=start_bin, bin_count=bin_count, nc_ms=1, a_tests=3, b_needed=2, v_ms=1, verify_peaks=2,
                 alpha=ALPHA, search_thresh_en=0, centre_rate=0, tag=tag, attempts=1, handoff_en=0, handoff_ch=0)
