@@ -68,7 +68,8 @@ First review
      - high
      - The FIFO is always reset as a whole by request and acknowledge, and a
        capture in progress ends with cause SAMPLE_RESTART.
-     - ``lib_fifo_resets``, ``fe_sample_reset``, ``top_reset_alone``, ``top_acq_restart``
+     - ``lib_fifo_resets``, ``fe_sample_reset``, ``top_reset_alone``, ``top_acq_restart``,
+       ``top_reset_stall_sample``
    * - L2
      - Two jobs name one channel and the second hand-off overwrites the first.
      - high
@@ -414,7 +415,9 @@ Code review of the RTL
        write reset runs one more round. The read side answers a toggle only
        while it sees the write request high.
      - ``lib_fifo_reset_race``, ``fsva_fifo_stale_ack``, formal
-       ``fifo_order`` free, skew and traffic tasks
+       ``fifo_order`` free, skew and traffic tasks; ``top_reset_stall_mixed``
+       passes before and after the fix, because the top level did not reach
+       the fault
    * - C28
      - A destination reset on the edge that delivered a word let the
        destination take the still-high request again, so the word came out
