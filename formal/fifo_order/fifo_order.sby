@@ -1,6 +1,6 @@
 [tasks]
-prove rd
-bmc rd
+prove
+bmc
 free
 skew
 traffic
@@ -22,7 +22,8 @@ multiclock on
 smtbmc yices
 
 [script]
-rd: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+prove: read_slang -DSYNTHESIS -DREAD_FAST -DHELPERS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+bmc: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 traffic: read_slang -DSYNTHESIS -DONE_RESET gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 skew: read_slang -DSYNTHESIS sync_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check

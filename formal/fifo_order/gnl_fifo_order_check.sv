@@ -178,4 +178,322 @@ module gnl_fifo_order_check (
     end
   end
 
+`ifdef HELPERS
+  // Helper invariants for the induction. They are asserted, so the base case
+  // proves them as well, and they name design registers only to constrain the
+  // states that k-induction may start from.
+  localparam logic [1:0] WR_SETTLE = 2'd0;
+  localparam logic [1:0] WR_RUN = 2'd3;
+  localparam logic [1:0] RD_SETTLE = 2'd0;
+  localparam logic [1:0] RD_WAIT = 2'd1;
+  localparam logic [1:0] RD_ACK = 2'd2;
+  localparam logic [1:0] RD_RUN = 2'd3;
+
+  function automatic logic [PW-1:0] to_gray(input logic [PW-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PW-1:0] from_gray(input logic [PW-1:0] gray);
+    logic [PW-1:0] bin;
+    bin[PW-1] = gray[PW-1];
+    for (int bit_index = PW - 2; bit_index >= 0; bit_index--) begin
+      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
+    end
+    return bin;
+  endfunction
+
+  // Entries written since the start
+  logic [DEPTH-1:0] entry_written = '0;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (wr_push) entry_written[u_fifo.wr_bin_r[3:0]] <= 1'b1;
+  end
+
+  // The last write segment as the read side may still see it. While the
+  // write side runs these follow its pointer and tags, and once it stops they
+  // hold, because the read side can go on popping until the request reaches
+  // it. They start again when the write side enters WR_RUN.
+  logic [PW-1:0] top_bin = '0;
+  logic          top_lap = 1'b0;
+  logic          first_live = 1'b0;
+  logic          second_live = 1'b0;
+  logic [PW-1:0] after_second = '0;
+  logic          wr_starts;
+
+  assign wr_starts = i_wr_rst_n && u_fifo.wr_state_r == 2'd2 && u_fifo.wr_echoed && !u_fifo.wr_after_reset_r;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (!wr_reset_seen) begin
+      top_bin <= '0;
+    end else if (u_fifo.wr_state_r == 2'd3) begin
+      top_bin <= u_fifo.wr_bin_r + PW'(wr_push);
+      if (wr_push && u_fifo.wr_bin_r[3:0] == 4'hf) top_lap <= 1'b1;
+      if (pick_first) first_live <= 1'b1;
+      if (pick_second) second_live <= 1'b1;
+    end else if (wr_starts) begin
+      top_bin     <= '0;
+      top_lap     <= 1'b0;
+      first_live  <= 1'b0;
+      second_live <= 1'b0;
+    end
+    if (pick_second) begin
+      after_second <= '0;
+    end else if (wr_push && second_taken && after_second != PW'(DEPTH)) begin
+      after_second <= after_second + 1'b1;
+    end
+  end
+
+  // Synchronizer stages, first stage at index 0
+  logic [PW-1:0] wr_view[3];
+  logic [PW-1:0] rd_view[3];
+
+  for (genvar bit_index = 0; bit_index < PW; bit_index++) begin : g_view
+    for (genvar stage = 0; stage < 3; stage++) begin : g_stage
+      assign wr_view[stage][bit_index] = u_fifo.g_wr_ptr_sync[bit_index].u_sync.sync_r[stage];
+      assign rd_view[stage][bit_index] = u_fifo.g_rd_ptr_sync[bit_index].u_sync.sync_r[stage];
+    end
+  end
+
+  logic [1:0] wr_state;
+  logic [1:0] rd_state;
+  logic [2:0] echo_chain;
+  logic [1:0] rd_req_chain;
+  logic [2:0] toggle_chain;
+  logic [1:0] wr_req_chain;
+  logic       toggle;
+  logic [2:0] entry_data[DEPTH];
+
+  assign wr_state = u_fifo.wr_state_r;
+  assign rd_state = u_fifo.rd_state_r;
+  assign echo_chain = u_fifo.u_wr_echo_sync.sync_r;
+  assign rd_req_chain = u_fifo.u_wr_rd_req_sync.sync_r;
+  assign toggle_chain = u_fifo.u_rd_toggle_sync.sync_r;
+  assign wr_req_chain = u_fifo.u_rd_wr_req_sync.sync_r;
+  assign toggle = u_fifo.wr_toggle_r;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    assign entry_data[entry] = u_fifo.mem_r[entry];
+  end
+
+  always_comb begin
+    // Bookkeeping before both resets
+    if (!started) begin
+      h_idle_tags : assert (!first_taken && !second_taken && !first_popped && !second_popped);
+      h_idle_writes : assert (entry_written == '0 && wr_count == '0 && !wr_dropped && !first_current);
+      h_idle_view : assert (first_popped_view == '0);
+`ifdef HELPERS
+      h_idle_top : assert (top_bin == '0 && !top_lap && !first_live && !second_live && after_second == '0);
+`endif
+    end
+
+    // Tag bookkeeping
+    h_second_taken : assert (!second_taken || first_taken);
+    h_first_popped : assert (!first_popped || first_taken);
+    h_second_popped : assert (!second_popped || second_taken);
+    h_popped_view : assert ((first_popped_view[0] || !first_popped_view[1])
+        && (first_popped_view[1] || !first_popped_view[2]) && (first_popped || !first_popped_view[0]));
+    h_after_first : assert (after_first <= PW'(DEPTH));
+    if (first_current) begin
+      h_first_current : assert (first_taken && wr_state == WR_RUN);
+      if (after_first < PW'(DEPTH)) begin
+        h_first_distance : assert (wr_count == first_index + after_first + 1'b1);
+      end
+    end
+
+    if (started) begin
+      // Write side
+      h_wr_count : assert (wr_count == u_fifo.wr_bin_r);
+      h_wr_dropped : assert (wr_dropped == u_fifo.wr_lost_r);
+      h_wr_req : assert (u_fifo.wr_req_r == (wr_state != WR_RUN));
+      h_wr_gray : assert (u_fifo.wr_gray_r == to_gray(u_fifo.wr_bin_r));
+      if (wr_state != WR_RUN) begin
+        h_wr_cleared : assert (u_fifo.wr_bin_r == '0 && !u_fifo.wr_lost_r);
+      end
+      h_wr_settle : assert (u_fifo.wr_settle_r == 4'b0000 || u_fifo.wr_settle_r == 4'b0001
+          || u_fifo.wr_settle_r == 4'b0011 || u_fifo.wr_settle_r == 4'b0111 || u_fifo.wr_settle_r == 4'b1111);
+      if (wr_state != WR_SETTLE) begin
+        h_wr_settled : assert (u_fifo.wr_settle_r == 4'b1111);
+      end else begin
+        h_wr_after_reset : assert (u_fifo.wr_after_reset_r);
+      end
+      if (wr_state == WR_RUN) begin
+        h_wr_run_rounds : assert (!u_fifo.wr_after_reset_r);
+      end
+
+      // Read side
+      h_rd_req : assert (u_fifo.rd_req_r == (rd_state == RD_SETTLE || rd_state == RD_WAIT));
+      h_rd_gray : assert (u_fifo.rd_gray_r == to_gray(u_fifo.rd_bin_r));
+      if (rd_state != RD_RUN) begin
+        h_rd_cleared : assert (u_fifo.rd_bin_r == '0);
+      end
+      h_rd_settle : assert (u_fifo.rd_settle_r == 4'b0000 || u_fifo.rd_settle_r == 4'b0001
+          || u_fifo.rd_settle_r == 4'b0011 || u_fifo.rd_settle_r == 4'b0111 || u_fifo.rd_settle_r == 4'b1111);
+      if (rd_state != RD_SETTLE) begin
+        h_rd_settled : assert (u_fifo.rd_settle_r == 4'b1111);
+      end
+    end
+
+  end
+  // Memory contents
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry_check
+    always_comb begin
+      if (entry_written[entry]) begin
+        h_entry_value : assert (entry_data[entry][1:0] != 2'b11);
+        if (entry_data[entry][1:0] == MARK_FIRST) begin
+          h_entry_first : assert (first_taken && first_index[3:0] == 4'(entry) && entry_data[entry][2] == first_lost);
+        end
+        if (entry_data[entry][1:0] == MARK_SECOND) begin
+          h_entry_second : assert (second_taken && second_index[3:0] == 4'(entry));
+        end
+      end
+      if (started && (top_lap || 4'(entry) < top_bin[3:0])) begin
+        h_entry_filled : assert (entry_written[entry]);
+      end
+    end
+  end
+  // Pointer distances from the last write segment
+  logic [PW-1:0] lag_rd;
+  logic [PW-1:0] lag_first;
+  logic [PW-1:0] lag_second;
+  logic [PW-1:0] lag_rd_view[3];
+  logic [PW-1:0] lag_wr_view[3];
+  logic [2:0]    rd_view_valid;
+  logic [2:0]    wr_view_valid;
+  logic          wr_running;
+  logic          rd_in_segment;
+
+  assign wr_running = wr_state == WR_RUN;
+  assign lag_rd = top_bin - u_fifo.rd_bin_r;
+  assign lag_first = top_bin - first_index;
+  assign lag_second = top_bin - second_index;
+
+  for (genvar stage = 0; stage < 3; stage++) begin : g_lag
+    assign lag_rd_view[stage] = top_bin - from_gray(rd_view[stage]);
+    assign lag_wr_view[stage] = top_bin - from_gray(wr_view[stage]);
+  end
+
+  // A pointer sample is from the last segment when the request level taken
+  // with it was low. The third stages pair with the second request stage on
+  // the read side and with the late request flop on the write side.
+  assign rd_view_valid = wr_running ? 3'b111 : {!wr_req_chain[1], !wr_req_chain[1], !wr_req_chain[0]};
+  assign wr_view_valid = {!u_fifo.wr_rd_req_late_r, !rd_req_chain[1], !rd_req_chain[0]};
+  assign rd_in_segment = wr_running ? (rd_state == RD_ACK || rd_state == RD_RUN)
+      : (rd_state == RD_RUN || rd_state == RD_ACK && !(wr_req_chain[0] && wr_req_chain[1]));
+
+  always_comb begin
+    if (started) begin
+      // Last segment
+      if (wr_running) begin
+        h_top_bin : assert (top_bin == u_fifo.wr_bin_r && first_live == first_current);
+      end
+      h_top_lap : assert (top_lap || top_bin < PW'(DEPTH));
+      h_second_live : assert (!second_live || second_taken && first_live == second_same);
+      h_first_live : assert (!first_live || first_taken && (after_first == PW'(DEPTH) || lag_first == after_first + 1'b1));
+      h_after_second : assert (after_second <= PW'(DEPTH));
+      if (second_live) begin
+        h_second_distance : assert (after_second == PW'(DEPTH) || lag_second == after_second + 1'b1);
+      end
+      if (first_live && second_taken) begin
+        h_both_live : assert (second_live && second_same && (after_first == PW'(DEPTH) || after_second < after_first));
+      end
+      if (first_live && after_first != PW'(DEPTH)) begin
+        h_first_stored : assert (entry_data[first_index[3:0]] == {first_lost, MARK_FIRST});
+      end
+      if (second_live && after_second != PW'(DEPTH)) begin
+        h_second_stored : assert (entry_data[second_index[3:0]][1:0] == MARK_SECOND);
+      end
+      if (first_live && after_first == PW'(DEPTH)) begin
+        h_first_gone : assert (entry_data[first_index[3:0]][1:0] != MARK_FIRST);
+      end
+      if (second_live && after_second == PW'(DEPTH)) begin
+        h_second_gone : assert (entry_data[second_index[3:0]][1:0] != MARK_SECOND);
+      end
+
+      // Read side within the last segment
+      if (rd_in_segment) begin
+        h_rd_lag : assert (lag_rd <= PW'(DEPTH) && (top_lap || u_fifo.rd_bin_r <= top_bin));
+        if (first_live) begin
+          h_first_passed : assert (first_popped == (after_first == PW'(DEPTH) || lag_rd <= after_first));
+        end
+        if (second_live) begin
+          h_second_passed : assert (second_popped == (after_second == PW'(DEPTH) || lag_rd <= after_second));
+        end
+      end
+
+      // Handshake levels while the write side runs
+      if (wr_running && (rd_state == RD_ACK || rd_state == RD_RUN)) begin
+        h_run_rd_req : assert (rd_req_chain == 2'b00 && !u_fifo.wr_rd_req_late_r);
+        h_run_wr_req : assert (!wr_req_chain[0] || wr_req_chain[1]);
+        if (rd_state == RD_RUN) begin
+          h_run_both : assert (wr_req_chain == 2'b00);
+        end
+      end
+      if (wr_running && (rd_state == RD_SETTLE || rd_state == RD_WAIT)) begin
+        h_run_rd_reset : assert ((rd_req_chain[0] || !rd_req_chain[1]) && (rd_req_chain[1] || !u_fifo.wr_rd_req_late_r));
+        if (rd_state == RD_WAIT) begin
+          h_run_rd_wait : assert (u_fifo.rd_echo_r == toggle && toggle_chain == {3{toggle}});
+        end
+      end
+      if (!wr_running && rd_state == RD_RUN && u_fifo.rd_echo_r != toggle_chain[2]) begin
+        h_stop_toggle : assert (wr_req_chain[1]);
+      end
+    end
+  end
+
+  // Synchronizer stages
+  for (genvar stage = 0; stage < 3; stage++) begin : g_stage_check
+    always_comb begin
+      if (started && rd_in_segment && rd_view_valid[stage]) begin
+        h_rd_view : assert (lag_rd_view[stage] <= lag_rd && (top_lap || from_gray(rd_view[stage]) <= top_bin));
+        if (stage < 2 && rd_view_valid[(stage+1)%3]) begin
+          h_rd_view_order : assert (lag_rd_view[stage] <= lag_rd_view[(stage+1)%3]);
+        end
+      end
+
+      if (started && wr_running && wr_view_valid[stage]) begin
+        h_wr_view : assert (lag_wr_view[stage] <= PW'(DEPTH));
+        if (rd_state == RD_ACK || rd_state == RD_RUN) begin
+          h_wr_view_behind : assert (lag_rd <= lag_wr_view[stage]);
+        end
+        if (first_live && first_popped_view[stage] && after_first != PW'(DEPTH)) begin
+          h_wr_view_first : assert (lag_wr_view[stage] <= after_first);
+        end
+        if (stage < 2 && wr_view_valid[(stage+1)%3]) begin
+          h_wr_view_order : assert (lag_wr_view[stage] <= lag_wr_view[(stage+1)%3]);
+        end
+      end
+
+      if (started && wr_running && rd_state == RD_SETTLE && u_fifo.rd_settle_r[stage]) begin
+        h_run_rd_settle : assert (toggle_chain[stage] == toggle);
+      end
+
+      // The toggle moves only while the write request is high
+      if (started && stage < 2 && u_fifo.rd_settle_r[(stage+1)%3] && toggle_chain[stage] != toggle_chain[(stage+1)%3]) begin
+        h_toggle_with_req : assert (wr_req_chain[stage%2]);
+      end
+
+      // Echoes during the handshake come with a cleared read pointer
+      if (started && !wr_running && wr_state != WR_SETTLE && echo_chain[stage] == toggle && wr_view_valid[stage]) begin
+        h_echo_cleared : assert (wr_view[stage] == '0);
+      end
+    end
+  end
+
+  // Entries in the read window
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_window_check
+    logic [3:0] offset;
+    assign offset = 4'(entry) - u_fifo.rd_bin_r[3:0];
+    always_comb begin
+      if (started && rd_in_segment && (lag_rd == PW'(DEPTH) || PW'(offset) < lag_rd)) begin
+        if (entry_data[entry][1:0] == MARK_FIRST) begin
+          h_window_first : assert (first_live && !first_popped);
+        end
+        if (entry_data[entry][1:0] == MARK_SECOND) begin
+          h_window_second : assert (second_live && !second_popped);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
