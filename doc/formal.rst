@@ -440,15 +440,69 @@ traffic    34 steps      One reset at the start, the handshake and a full FIFO w
                          a dropped word (step 33)
 bmc        24 steps      The same with the read clock at least as fast as the write
                          clock
-prove      k = 8         Unknown, because the induction has no helper invariants
+prove      k = 8         Unknown, because the induction step fails on the helper
+                         h_wr_view (below)
 =========  ============  ============================================================
 
-The helper invariants of the prove task described the acknowledge
-handshake, and they were removed with it. Until helpers for the toggle
-handshake are written, the prove task reports UNKNOWN, which fails, and the
-FIFO property holds only to the depths above. A pointer wrap, and a full
-FIFO with resets in traffic, are covered by simulation (lib_fifo_overflow,
-fsva_fifo_wr_fast and the other FIFO tests) but not by a proof.
+The prove task reads the harness with HELPERS defined, which adds helper
+invariants for the toggle handshake. They are assertions, so the base case
+checks them with the rest, and nothing is assumed about the FIFO's state.
+The harness keeps a few registers of its own for them: the entries written
+since the start, and the last write segment as the read side may still see
+it (its end pointer, whether it wrapped, and whether each tag was accepted
+in it). These follow the write pointer while the write side runs and hold
+once it stops, because the read side can go on popping old words until the
+write request reaches it.
+
+=====================  =================================================================
+Group                  What the helpers state
+=====================  =================================================================
+Bookkeeping            Tags, counts and the popped view are idle before both resets.
+                       The harness's write count equals the write pointer, its drop
+                       flag equals the pending lost bit, and a tag is popped only after
+                       it was taken.
+Each side              Request levels follow the states, pointers are cleared outside
+                       RUN, each Gray pointer matches its binary count, and the settle
+                       counters fill from the bottom.
+Memory                 A written entry never holds 11, an entry holding a tag is the
+                       tag's own entry with its lost bit, every entry below the last
+                       segment's end is written, and a tag with fewer than 16 later
+                       words is still stored.
+Last segment           While the read side belongs to it, the read pointer is at most
+                       16 behind its end, each tag counts as popped exactly when the
+                       read pointer has passed it, and a tag in the read window is
+                       live and not yet popped.
+Pointer views          Every synchronizer stage taken with the request level low holds
+                       an older pointer than the stage after it, between the two
+                       pointers, and the write side's view is past the first tag once
+                       it has seen that tag popped.
+Handshake levels       The request levels along both synchronizers while the write
+                       side runs, the toggle seen by a read side in WAIT or SETTLE,
+                       the toggle moving only with the write request seen high, and an
+                       echo of the current toggle taken with a cleared read pointer.
+=====================  =================================================================
+
+The helpers hold in the base case at depth 8 and, outside ``make formal``,
+in a 24-step bmc run with HELPERS (40 s). They are written for READ_FAST.
+With both clocks free, h_toggle_with_req fails at step 18 because
+a slow read clock can take a new toggle together with a request level that
+is already low again.
+
+The induction step still fails. At depth 8 the failing run starts from a
+state in which the toggle on the read side's synchronizer has flipped twice
+and the write side's newest sample of the read pointer is not zero, although
+the read side is at zero. The write side then takes an echo of its current
+toggle that answers an older toggle of the same value, and runs with the
+nonzero sample in its last stage, so h_wr_view fails. A helper that forbids
+two flips in flight is false, because the write side can flip twice in quick
+succession while the read side is in reset, so the helpers cannot yet tell a
+stale echo from a fresh one. The next step is a round count kept by the
+harness beside the toggle and carried along the toggle and echo
+synchronizers, so that a helper can say which round each echo answers. Until
+then the prove task reports UNKNOWN, which fails, and the FIFO property
+holds only to the depths above. A pointer wrap, and a full FIFO with resets
+in traffic, are covered by simulation (lib_fifo_overflow, fsva_fifo_wr_fast
+and the other FIFO tests) but not by a proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
@@ -504,13 +558,15 @@ SBY 0.68 on an 8-core machine that was also running other jobs. The time
 column is wall-clock time. The fifo_order rows are from a later run of
 ``formal/run.sh fifo_order`` alone (FORMAL_JOBS = 2) on the same kind of
 machine, also loaded, and the skew and traffic rows from SymbiYosys run
-directly, because ``formal/run.sh`` does not list those tasks yet.
+directly, because ``formal/run.sh`` did not list those tasks then. The
+fifo_order prove and bmc rows are from ``formal/run.sh fifo_order_prove
+fifo_order_bmc`` (FORMAL_JOBS = 1) after the helpers were added.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 3 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 28 s
+fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 4 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 14 s
 fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 71 s
 fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 35 s
 fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 58 s
@@ -539,8 +595,8 @@ and not a proof.
 
 One task fails and is listed in ``dv/known_failures.txt``, which
 ``formal/run.sh`` reads so that it prints as KNOWN and does not fail the run.
-It is the FIFO induction, which has no helper invariants for the toggle
-handshake yet. The job queue is proved to end every accepted job in exactly
+It is the FIFO induction, whose helper invariants do not yet tell a stale
+toggle echo from a fresh one. The job queue is proved to end every accepted job in exactly
 one record, within a bound while sample ticks come, and within window_ms + 2
 core milliseconds per wait when samples stop.
 
@@ -626,5 +682,5 @@ FIFO proof is bounded
   the write clock, and to 34 steps with no reset after the first. That covers
   resets, a complete handshake and, without later resets, a full FIFO, but
   not a pointer wrap (48 steps), which only the simulation tests reach. The
-  induction needs helper invariants for the toggle handshake, which are not
-  written yet.
+  induction has helper invariants for the toggle handshake, but its step
+  still fails on a stale echo (see the FIFO section).

@@ -179,10 +179,10 @@ module gnl_fifo_order_check (
   end
 
 `ifdef HELPERS
-  // Helper invariants for the induction. They are asserted, so the base case
-  // proves them as well, and they name design registers only to constrain the
-  // states that k-induction may start from.
+  // Helper invariants for the induction, written for READ_FAST. They are
+  // assertions, so the base case checks them too.
   localparam logic [1:0] WR_SETTLE = 2'd0;
+  localparam logic [1:0] WR_RELEASE = 2'd2;
   localparam logic [1:0] WR_RUN = 2'd3;
   localparam logic [1:0] RD_SETTLE = 2'd0;
   localparam logic [1:0] RD_WAIT = 2'd1;
@@ -220,12 +220,12 @@ module gnl_fifo_order_check (
   logic [PW-1:0] after_second = '0;
   logic          wr_starts;
 
-  assign wr_starts = i_wr_rst_n && u_fifo.wr_state_r == 2'd2 && u_fifo.wr_echoed && !u_fifo.wr_after_reset_r;
+  assign wr_starts = i_wr_rst_n && u_fifo.wr_state_r == WR_RELEASE && u_fifo.wr_echoed && !u_fifo.wr_after_reset_r;
 
   always_ff @(posedge i_wr_clk) begin
     if (!wr_reset_seen) begin
       top_bin <= '0;
-    end else if (u_fifo.wr_state_r == 2'd3) begin
+    end else if (u_fifo.wr_state_r == WR_RUN) begin
       top_bin <= u_fifo.wr_bin_r + PW'(wr_push);
       if (wr_push && u_fifo.wr_bin_r[3:0] == 4'hf) top_lap <= 1'b1;
       if (pick_first) first_live <= 1'b1;
@@ -281,9 +281,7 @@ module gnl_fifo_order_check (
       h_idle_tags : assert (!first_taken && !second_taken && !first_popped && !second_popped);
       h_idle_writes : assert (entry_written == '0 && wr_count == '0 && !wr_dropped && !first_current);
       h_idle_view : assert (first_popped_view == '0);
-`ifdef HELPERS
       h_idle_top : assert (top_bin == '0 && !top_lap && !first_live && !second_live && after_second == '0);
-`endif
     end
 
     // Tag bookkeeping
@@ -332,8 +330,8 @@ module gnl_fifo_order_check (
         h_rd_settled : assert (u_fifo.rd_settle_r == 4'b1111);
       end
     end
-
   end
+
   // Memory contents
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry_check
     always_comb begin
@@ -351,6 +349,7 @@ module gnl_fifo_order_check (
       end
     end
   end
+
   // Pointer distances from the last write segment
   logic [PW-1:0] lag_rd;
   logic [PW-1:0] lag_first;
@@ -434,6 +433,13 @@ module gnl_fifo_order_check (
           h_run_rd_wait : assert (u_fifo.rd_echo_r == toggle && toggle_chain == {3{toggle}});
         end
       end
+      if ((wr_state == WR_SETTLE && u_fifo.wr_settle_r[1] || !wr_running && wr_state != WR_SETTLE && u_fifo.wr_after_reset_r
+          || wr_state == WR_RELEASE) && (rd_state == RD_ACK || rd_state == RD_RUN)) begin
+        h_wr_req_seen : assert (wr_req_chain == 2'b11);
+      end
+      if (rd_state == RD_RUN) begin
+        h_rd_run_rd_req : assert (rd_req_chain == 2'b00 && !u_fifo.wr_rd_req_late_r);
+      end
       if (!wr_running && rd_state == RD_RUN && u_fifo.rd_echo_r != toggle_chain[2]) begin
         h_stop_toggle : assert (wr_req_chain[1]);
       end
@@ -472,8 +478,19 @@ module gnl_fifo_order_check (
         h_toggle_with_req : assert (wr_req_chain[stage%2]);
       end
 
+      // The read pointer never moves back within a segment
+      if (started && rd_state == RD_RUN && rd_in_segment && wr_view_valid[stage] && u_fifo.wr_settle_r[stage]) begin
+        h_rd_ahead : assert (lag_rd <= lag_wr_view[stage]);
+      end
+
+      // The read side keeps its echo while it runs
+      if (started && rd_state == RD_RUN && wr_view_valid[stage] && echo_chain[stage] != u_fifo.rd_echo_r) begin
+        h_rd_run_echo : assert (wr_view[stage] == '0);
+      end
+
       // Echoes during the handshake come with a cleared read pointer
-      if (started && !wr_running && wr_state != WR_SETTLE && echo_chain[stage] == toggle && wr_view_valid[stage]) begin
+      if (started && !wr_running && wr_state != WR_SETTLE && echo_chain[stage] == toggle && wr_view_valid[stage]
+          && (stage == 0 ? !u_fifo.rd_req_r : wr_view_valid[(stage+2)%3])) begin
         h_echo_cleared : assert (wr_view[stage] == '0);
       end
     end
