@@ -483,10 +483,11 @@ Handshake levels       The request levels along both synchronizers while the wri
 =====================  =================================================================
 
 The helpers hold in the base case at depth 8 and, outside ``make formal``,
-in a 24-step bmc run with HELPERS (40 s). They are written for READ_FAST.
-With both clocks free, h_toggle_with_req fails at step 18 because
-a slow read clock can take a new toggle together with a request level that
-is already low again.
+in bmc runs with HELPERS under READ_FAST to 24 steps (40 s) and 28 steps
+(469 s), which also check the FIFO property four steps deeper than the bmc
+task. They are written for READ_FAST. With both clocks free,
+h_toggle_with_req fails at step 18 because a slow read clock can take a new
+toggle together with a request level that is already low again.
 
 The induction step still fails. At depth 8 the failing run starts from a
 state in which the toggle on the read side's synchronizer has flipped twice
@@ -496,8 +497,9 @@ toggle that answers an older toggle of the same value, and runs with the
 nonzero sample in its last stage, so h_wr_view fails. A helper that forbids
 two flips in flight is false, because the write side can flip twice in quick
 succession while the read side is in reset, so the helpers cannot yet tell a
-stale echo from a fresh one. The next step is a round count kept by the
-harness beside the toggle and carried along the toggle and echo
+stale echo from a fresh one. At k = 16 (37 s, outside ``make formal``) the
+step fails on h_echo_cleared instead. The next step is a round count kept by
+the harness beside the toggle and carried along the toggle and echo
 synchronizers, so that a helper can say which round each echo answers. Until
 then the prove task reports UNKNOWN, which fails, and the FIFO property
 holds only to the depths above. A pointer wrap, and a full FIFO with resets
@@ -506,9 +508,11 @@ and the other FIFO tests) but not by a proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
-model abc pdr also did not finish within 20 minutes on the READ_FAST task, so
-it is not part of ``make formal``. abc bmc3 was tried on the skew task and
-was no faster than smtbmc (step 29 after 344 s).
+model abc pdr also did not finish within 20 minutes on the READ_FAST task,
+so it is not part of ``make formal``. abc bmc3 was tried on the skew task
+and was no faster than smtbmc (step 29 after 344 s). With the helpers, abc
+pdr ran five minutes on the prove task's model without finishing and was
+stopped.
 
 Word synchronizer (req_ack)
 ---------------------------
