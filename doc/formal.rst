@@ -441,7 +441,7 @@ traffic    34 steps      One reset at the start, the handshake and a full FIFO w
 bmc        24 steps      The same with the read clock at least as fast as the write
                          clock
 prove      k = 8         Unknown, because the induction step fails on the helper
-                         h_wr_view (below)
+                         h_echo_change (below)
 =========  ============  ============================================================
 
 The prove task reads the harness with HELPERS defined, which adds helper
@@ -457,7 +457,8 @@ write request reaches it.
 =====================  =================================================================
 Group                  What the helpers state
 =====================  =================================================================
-Bookkeeping            Tags, counts and the popped view are idle before both resets.
+Bookkeeping            Tags, counts and the popped view are idle, and a side already
+                       reset is held in its reset state, until both resets are seen.
                        The harness's write count equals the write pointer, its drop
                        flag equals the pending lost bit, and a tag is popped only after
                        it was taken.
@@ -473,46 +474,55 @@ Last segment           While the read side belongs to it, the read pointer is at
                        read pointer has passed it, and a tag in the read window is
                        live and not yet popped.
 Pointer views          Every synchronizer stage taken with the request level low holds
-                       an older pointer than the stage after it, between the two
+                       a newer pointer than the stage after it, between the two
                        pointers, and the write side's view is past the first tag once
                        it has seen that tag popped.
 Handshake levels       The request levels along both synchronizers while the write
-                       side runs, the toggle seen by a read side in WAIT or SETTLE,
-                       the toggle moving only with the write request seen high, and an
-                       echo of the current toggle taken with a cleared read pointer.
+                       side runs or settles, the toggle seen by a read side in WAIT or
+                       SETTLE, and the toggle moving only with the write request seen
+                       high.
+Echoes                 An echo of the current toggle, and an echo that has just
+                       changed, come with a cleared read pointer. A read side that
+                       still runs after the write side stopped has not echoed the
+                       current toggle, keeps its echo, and holds its pointer once it
+                       sees the request.
 =====================  =================================================================
 
 The helpers hold in the base case at depth 8 and, outside ``make formal``,
-in bmc runs with HELPERS under READ_FAST to 24 steps (40 s) and 28 steps
-(469 s), which also check the FIFO property four steps deeper than the bmc
-task. They are written for READ_FAST. With both clocks free,
-h_toggle_with_req fails at step 18 because a slow read clock can take a new
-toggle together with a request level that is already low again.
+in a bmc run with HELPERS under READ_FAST to 24 steps (46 s), which also
+checks the FIFO property to that depth. A first subset of them (without the
+echo group and the settle and reset rows) also held to 28 steps (469 s).
+They are written for READ_FAST. With both clocks free, h_toggle_with_req
+fails at step 18 because a slow read clock can take a new toggle together
+with a request level that is already low again.
 
-The induction step still fails. At depth 8 the failing run starts from a
-state in which the toggle on the read side's synchronizer has flipped twice
-and the write side's newest sample of the read pointer is not zero, although
-the read side is at zero. The write side then takes an echo of its current
-toggle that answers an older toggle of the same value, and runs with the
-nonzero sample in its last stage, so h_wr_view fails. A helper that forbids
-two flips in flight is false, because the write side can flip twice in quick
-succession while the read side is in reset, so the helpers cannot yet tell a
-stale echo from a fresh one. At k = 16 (37 s, outside ``make formal``) the
-step fails on h_echo_cleared instead. The next step is a round count kept by
-the harness beside the toggle and carried along the toggle and echo
-synchronizers, so that a helper can say which round each echo answers. Until
-then the prove task reports UNKNOWN, which fails, and the FIFO property
-holds only to the depths above. A pointer wrap, and a full FIFO with resets
-in traffic, are covered by simulation (lib_fifo_overflow, fsva_fifo_wr_fast
-and the other FIFO tests) but not by a proof.
+The induction step still fails. At depth 8 the failing run starts just after
+a write reset, with the write side's first sample of the echo different from
+the read side's present echo, although the read side has run on at a high
+pointer since. In a real run the read side changes its echo while running
+only by answering a toggle, which clears its pointer, and it cannot run
+again until the write side runs. No helper yet bounds how far the read side
+moves while the write side settles, so h_echo_change fails, and it fails the
+same way at k = 16 (7 s, outside ``make formal``). With the helpers of the
+first subset the step failed on h_wr_view at depth 8 and k = 24 (152 s) and
+on h_echo_cleared at k = 16 (37 s), each time from a state in which an echo
+answering an older toggle of the same value passes for a fresh one. A helper
+that forbids two flips in flight is false, because the write side can flip
+twice in quick succession while the read side is in reset. The next step is
+a round count kept by the harness beside the toggle and carried along the
+toggle and echo synchronizers, so that a helper can say which round each
+echo answers. Until then the prove task reports UNKNOWN, which fails, and
+the FIFO property holds only to the depths above. A pointer wrap, and a full
+FIFO with resets in traffic, are covered by simulation (lib_fifo_overflow,
+fsva_fifo_wr_fast and the other FIFO tests) but not by a proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge
 model abc pdr also did not finish within 20 minutes on the READ_FAST task,
 so it is not part of ``make formal``. abc bmc3 was tried on the skew task
-and was no faster than smtbmc (step 29 after 344 s). With the helpers, abc
-pdr ran five minutes on the prove task's model without finishing and was
-stopped.
+and was no faster than smtbmc (step 29 after 344 s). With the first subset
+of the helpers, abc pdr ran five minutes on the prove task's model without
+finishing and was stopped.
 
 Word synchronizer (req_ack)
 ---------------------------
@@ -564,13 +574,13 @@ column is wall-clock time. The fifo_order rows are from a later run of
 machine, also loaded, and the skew and traffic rows from SymbiYosys run
 directly, because ``formal/run.sh`` did not list those tasks then. The
 fifo_order prove and bmc rows are from ``formal/run.sh fifo_order_prove
-fifo_order_bmc`` (FORMAL_JOBS = 1) after the helpers were added.
+fifo_order_bmc`` (FORMAL_JOBS = 2) after the helpers were added.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 4 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 14 s
+fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 6 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 7 s
 fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 71 s
 fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 35 s
 fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 58 s

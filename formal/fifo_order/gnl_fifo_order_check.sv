@@ -282,6 +282,16 @@ module gnl_fifo_order_check (
       h_idle_writes : assert (entry_written == '0 && wr_count == '0 && !wr_dropped && !first_current);
       h_idle_view : assert (first_popped_view == '0);
       h_idle_top : assert (top_bin == '0 && !top_lap && !first_live && !second_live && after_second == '0);
+      if (wr_reset_seen) begin
+        h_wr_held : assert (wr_state == WR_SETTLE && u_fifo.wr_settle_r == '0 && u_fifo.wr_after_reset_r && !toggle
+            && echo_chain == '0 && rd_req_chain == '0 && !u_fifo.wr_rd_req_late_r && wr_view[0] == '0
+            && wr_view[1] == '0 && wr_view[2] == '0);
+      end
+      if (rd_reset_seen) begin
+        h_rd_held : assert (rd_state == RD_SETTLE && u_fifo.rd_settle_r == '0 && !u_fifo.rd_echo_r
+            && toggle_chain == '0 && wr_req_chain == '0 && u_fifo.rd_bin_r == '0 && rd_view[0] == '0
+            && rd_view[1] == '0 && rd_view[2] == '0);
+      end
     end
 
     // Tag bookkeeping
@@ -312,7 +322,7 @@ module gnl_fifo_order_check (
       if (wr_state != WR_SETTLE) begin
         h_wr_settled : assert (u_fifo.wr_settle_r == 4'b1111);
       end else begin
-        h_wr_after_reset : assert (u_fifo.wr_after_reset_r);
+        h_wr_after_reset : assert (u_fifo.wr_after_reset_r && !toggle);
       end
       if (wr_state == WR_RUN) begin
         h_wr_run_rounds : assert (!u_fifo.wr_after_reset_r);
@@ -437,10 +447,16 @@ module gnl_fifo_order_check (
           || wr_state == WR_RELEASE) && (rd_state == RD_ACK || rd_state == RD_RUN)) begin
         h_wr_req_seen : assert (wr_req_chain == 2'b11);
       end
+      if (wr_state == WR_SETTLE && u_fifo.wr_settle_r[0] && (rd_state == RD_ACK || rd_state == RD_RUN)) begin
+        h_wr_req_first : assert (wr_req_chain[0]);
+      end
       if (rd_state == RD_RUN) begin
         h_rd_run_rd_req : assert (rd_req_chain == 2'b00 && !u_fifo.wr_rd_req_late_r);
       end
-      if (!wr_running && rd_state == RD_RUN && u_fifo.rd_echo_r != toggle_chain[2]) begin
+      if (!wr_running && wr_state != WR_SETTLE && rd_state == RD_RUN) begin
+        h_old_echo : assert (u_fifo.rd_echo_r != toggle && u_fifo.wr_after_reset_r);
+      end
+      if (rd_state == RD_RUN && u_fifo.rd_echo_r != toggle_chain[2]) begin
         h_stop_toggle : assert (wr_req_chain[1]);
       end
     end
@@ -488,9 +504,26 @@ module gnl_fifo_order_check (
         h_rd_run_echo : assert (wr_view[stage] == '0);
       end
 
+      // A read side that sees the write request high keeps its pointer
+      if (started && rd_state == RD_RUN && wr_view_valid[stage] && (wr_state == WR_SETTLE
+          && u_fifo.wr_settle_r[(stage+2)%4] && stage < 2 || !wr_running && wr_state != WR_SETTLE)) begin
+        h_old_frozen : assert (wr_view[stage] == u_fifo.rd_gray_r && echo_chain[stage] == u_fifo.rd_echo_r);
+      end
+
+      // A read side still running in the last segment has not answered
+      if (started && !wr_running && wr_state != WR_SETTLE && rd_state == RD_RUN && wr_view_valid[stage]) begin
+        h_old_echo_stage : assert (echo_chain[stage] != toggle);
+      end
+
+      // An echo that changes during the handshake comes with a cleared read pointer
+      if (started && !wr_running && u_fifo.wr_settle_r[(stage+1)%3] && stage < 2 && wr_view_valid[stage]
+          && echo_chain[stage] != echo_chain[(stage+1)%3]) begin
+        h_echo_change : assert (wr_view[stage] == '0);
+      end
+
       // Echoes during the handshake come with a cleared read pointer
       if (started && !wr_running && wr_state != WR_SETTLE && echo_chain[stage] == toggle && wr_view_valid[stage]
-          && (stage == 0 ? !u_fifo.rd_req_r : wr_view_valid[(stage+2)%3])) begin
+          && (!u_fifo.wr_after_reset_r || (stage == 0 ? !u_fifo.rd_req_r : wr_view_valid[(stage+2)%3]))) begin
         h_echo_cleared : assert (wr_view[stage] == '0);
       end
     end
