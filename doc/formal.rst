@@ -441,7 +441,7 @@ traffic    34 steps      One reset at the start, the handshake and a full FIFO w
 bmc        24 steps      The same with the read clock at least as fast as the write
                          clock
 prove      k = 8         Unknown, because the induction step fails on the helper
-                         h_echo_change (below)
+                         h_echo_cleared (below)
 =========  ============  ============================================================
 
 The prove task reads the harness with HELPERS defined, which adds helper
@@ -485,7 +485,9 @@ Echoes                 An echo of the current toggle, and an echo that has just
                        changed, come with a cleared read pointer. A read side that
                        still runs after the write side stopped has not echoed the
                        current toggle, keeps its echo, and holds its pointer once it
-                       sees the request.
+                       sees the request. After a write reset the write side's samples
+                       of the read pointer stay put or drop to zero, and a running
+                       read side is at most two entries past them.
 =====================  =================================================================
 
 The helpers hold in the base case at depth 8 and, outside ``make formal``,
@@ -496,25 +498,22 @@ They are written for READ_FAST. With both clocks free, h_toggle_with_req
 fails at step 18 because a slow read clock can take a new toggle together
 with a request level that is already low again.
 
-The induction step still fails. At depth 8 the failing run starts just after
-a write reset, with the write side's first sample of the echo different from
-the read side's present echo, although the read side has run on at a high
-pointer since. In a real run the read side changes its echo while running
-only by answering a toggle, which clears its pointer, and it cannot run
-again until the write side runs. No helper yet bounds how far the read side
-moves while the write side settles, so h_echo_change fails, and it fails the
-same way at k = 16 (7 s, outside ``make formal``). With the helpers of the
-first subset the step failed on h_wr_view at depth 8 and k = 24 (152 s) and
-on h_echo_cleared at k = 16 (37 s), each time from a state in which an echo
-answering an older toggle of the same value passes for a fresh one. A helper
-that forbids two flips in flight is false, because the write side can flip
-twice in quick succession while the read side is in reset. The next step is
-a round count kept by the harness beside the toggle and carried along the
-toggle and echo synchronizers, so that a helper can say which round each
-echo answers. Until then the prove task reports UNKNOWN, which fails, and
-the FIFO property holds only to the depths above. A pointer wrap, and a full
-FIFO with resets in traffic, are covered by simulation (lib_fifo_overflow,
-fsva_fifo_wr_fast and the other FIFO tests) but not by a proof.
+The induction step still fails. With the helpers above it fails on
+h_echo_cleared at depth 8 and at k = 16 (7 s, outside ``make formal``).
+Smaller sets of helpers failed on h_echo_change and on h_wr_view (at depth 8
+and at k = 24, 152 s). Each failing run starts from a state in which the
+echo samples on the write side cannot be placed in time: an echo that
+answers an older toggle of the same value passes for a fresh one, or the
+read side seems to have moved or answered while the write side settled. A
+helper that forbids two flips in flight is false, because the write side can
+flip twice in quick succession while the read side is in reset. The next
+step is a round count kept by the harness beside the toggle and carried
+along the toggle and echo synchronizers, so that a helper can say which
+round each echo answers. Until then the prove task reports UNKNOWN, which
+fails, and the FIFO property holds only to the depths above. A pointer wrap,
+and a full FIFO with resets in traffic, are covered by simulation
+(lib_fifo_overflow, fsva_fifo_wr_fast and the other FIFO tests) but not by a
+proof.
 
 The earlier harness used multiclock mode directly, with a sample flop for
 every clock and data bit, and abc pdr timed out after 300 s. With the edge

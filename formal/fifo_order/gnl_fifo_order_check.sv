@@ -504,10 +504,21 @@ module gnl_fifo_order_check (
         h_rd_run_echo : assert (wr_view[stage] == '0);
       end
 
-      // A read side that sees the write request high keeps its pointer
+      // A read side that sees the write request high keeps its pointer. It may
+      // still pop twice after a write reset, once on the edge that takes the
+      // reset and once on the next.
       if (started && rd_state == RD_RUN && wr_view_valid[stage] && (wr_state == WR_SETTLE
           && u_fifo.wr_settle_r[(stage+2)%4] && stage < 2 || !wr_running && wr_state != WR_SETTLE)) begin
         h_old_frozen : assert (wr_view[stage] == u_fifo.rd_gray_r && echo_chain[stage] == u_fifo.rd_echo_r);
+      end
+      if (started && rd_state == RD_RUN && wr_view_valid[stage] && wr_state == WR_SETTLE && u_fifo.wr_settle_r[stage]) begin
+        h_old_settle : assert (PW'(u_fifo.rd_bin_r - from_gray(wr_view[stage])) <= PW'(2));
+      end
+
+      // After a write reset the read pointer samples stay put or drop to zero
+      if (started && stage < 2 && (!wr_running && wr_state != WR_SETTLE && u_fifo.wr_after_reset_r
+          || wr_state == WR_SETTLE && u_fifo.wr_settle_r[3] && stage == 0)) begin
+        h_reset_samples : assert (wr_view[stage] == '0 || wr_view[stage] == wr_view[(stage+1)%3]);
       end
 
       // A read side still running in the last segment has not answered
