@@ -393,13 +393,12 @@ a_drop_full                   No word is dropped while the write side has seen t
                               popped and fewer than 16 words were accepted after it
 ============================  =================================================================
 
-The free task leaves both clocks free. The skew task does the same with a
-proof model of the synchronizer (formal/fifo_order/sync_skew.sv) in place of
-gnl_sync_bit, whose first flop may take a change made in the step just
-before an edge one edge late. Every synchronized bit, pointer bits included,
-may do so on its own, so two signals changed at one edge of one side can be
-seen one edge apart by the other side. The flop that chooses is left
-undriven and the script's ``setundef -anyseq`` makes it a free input. The
+The free task leaves both clocks free. The skew task does the same with the
+proof model of the synchronizer that the word synchronizer proof uses
+(formal/common/gnl_sync_bit_skew.sv, described below) in place of
+gnl_sync_bit. Every synchronized bit, pointer bits included, may take a
+change one edge late on its own, so two signals changed at one edge of one
+side can be seen one edge apart by the other side. The
 traffic task leaves both clocks free but allows no reset after the first
 one, which keeps the search small enough to reach a full FIFO. The bmc
 task assumes READ_FAST, which gnl_fe guarantees (a 40.92 MHz write clock and
@@ -528,7 +527,7 @@ Word synchronizer (req_ack)
 
 gnl_sync_req_ack is read with WIDTH = 2 under the same edge model as the
 FIFO, with both clocks and both resets free. A proof model of gnl_sync_bit
-(formal/req_ack/gnl_sync_bit_skew.sv) replaces the real one. At any edge
+(formal/common/gnl_sync_bit_skew.sv) replaces the real one. At any edge
 where its input differs from its first flop, that flop may keep its old value
 once, so two levels that change at one edge can be seen one edge apart, and
 a short pulse can be seen or missed.

@@ -26,8 +26,7 @@ prove: read_slang -DSYNTHESIS -DREAD_FAST -DHELPERS gnl_sync_bit.sv gnl_async_fi
 bmc: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 traffic: read_slang -DSYNTHESIS -DONE_RESET gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-skew: read_slang -DSYNTHESIS sync_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-skew: setundef -undriven -anyseq
+skew: read_slang -DSYNTHESIS gnl_sync_bit_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 proc
 dffunmap
 techmap -map clock_tick.v
@@ -39,4 +38,4 @@ prep -top gnl_fifo_order_check
 ../../rtl/lib/gnl_async_fifo.sv
 gnl_fifo_order_check.sv
 clock_tick.v
-sync_skew.sv
+../common/gnl_sync_bit_skew.sv

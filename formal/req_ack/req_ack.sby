@@ -22,7 +22,7 @@ select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$adff t:$adffe t
 prep -top gnl_req_ack_check
 
 [files]
-gnl_sync_bit_skew.sv
+../common/gnl_sync_bit_skew.sv
 ../../rtl/lib/gnl_sync_req_ack.sv
 gnl_req_ack_check.sv
 ../fifo_order/clock_tick.v
