@@ -21,7 +21,7 @@ defines the expected behaviour.
 
 ``make formal`` runs ``formal/run.sh``, which runs the proofs three at a time
 and prints one line per proof. A proof counts as passed only when SymbiYosys
-itself reports PASS. A time-out (FORMAL_TIMEOUT, 600 s by default), an
+itself reports PASS. A time-out (FORMAL_TIMEOUT, 1,200 s by default), an
 unknown, an error or a missing proof is a failure, and the script then exits
 non-zero. FORMAL_JOBS sets how many proofs run at once. A k-induction proof
 runs its base case and induction step side by side, so three jobs use at most
@@ -566,37 +566,38 @@ Results
 
 The figures come from the ``make formal`` step of one run of ``.ci/run`` on a
 fresh clone (FORMAL_JOBS = 3, each proof limited to 600 s) with yosys 0.69 and
-SBY 0.68 on an 8-core machine that was also running other jobs. The time
-column is wall-clock time. The fifo_order rows are from a later run of
-``formal/run.sh fifo_order`` alone (FORMAL_JOBS = 2) on the same kind of
-machine, also loaded, and the skew and traffic rows from SymbiYosys run
-directly, because ``formal/run.sh`` did not list those tasks then. The
-fifo_order prove and bmc rows are from ``formal/run.sh fifo_order_prove
-fifo_order_bmc`` (FORMAL_JOBS = 2) after the helpers were added.
+SBY 0.68 on an 8-core machine. The tests and the mutants ran beside the proofs
+in that run, and other jobs loaded the machine too (load average 17 to 29), so
+the times are several times those of a quiet machine. The traffic task came
+within 3 s of that run's 600 s limit, so the limit is now 1,200 s. The skew row is from a
+later ``formal/run.sh fifo_order_skew req_ack_prove req_ack_cover`` on the same
+loaded machine, after the skew task changed to the shared synchronizer model.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 6 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 7 s
-fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 71 s
-fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 35 s
-fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 58 s
-trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 23 s
-trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 34 s
-trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 9 s
-jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 8 s
-jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 26 s
-jobq_end     core_bound    JOB_DEPTH 2, 5-cycle    abc pdr          unbounded   pass, 37 s
+fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 4 s
+fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 38 s
+fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 90 s
+fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 227 s
+fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 597 s
+trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 274 s
+trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 342 s
+trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 110 s
+jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 28 s
+jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 121 s
+jobq_end     core_bound    JOB_DEPTH 2, 5-cycle    abc pdr          unbounded   pass, 160 s
                            core milliseconds
-jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 6 s
-jobq_end     core_cover    JOB_DEPTH 2, 5-cycle    smtbmc bitwuzla  60 cycles   pass, 32 s
+jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 26 s
+jobq_end     core_cover    JOB_DEPTH 2, 5-cycle    smtbmc bitwuzla  60 cycles   pass, 138 s
                            core milliseconds
-meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 6 s
-meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 1 s
-meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 33 s
-meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 114 s
-nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 83 s
+meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 44 s
+meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 4 s
+meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 185 s
+meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 460 s
+nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 423 s
+req_ack      prove         WIDTH 2                 abc pdr          unbounded   pass, 171 s
+req_ack      cover         WIDTH 2                 smtbmc yices                 pass, 144 s
 ===========  ============  ======================  ===============  ==========  ==================
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and

@@ -4,18 +4,16 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 jobs=${FORMAL_JOBS:-3}
 
-# folder, sby file, task and an optional time limit of each proof. The two
-# deepest FIFO checks take about a minute alone but came within seconds of the
-# common limit on a loaded machine, so they get twice as long.
+# folder, sby file, task and an optional time limit of each proof
 proofs=(
   "fifo_order fifo_order prove"
   "fifo_order fifo_order bmc"
   "fifo_order fifo_order free"
-  "fifo_order fifo_order skew 1200"
-  "fifo_order fifo_order traffic 1200"
+  "fifo_order fifo_order skew"
+  "fifo_order fifo_order traffic"
   "trk_sched trk_sched prove"
   "trk_sched trk_sched bound"
   "trk_sched trk_sched cover"
