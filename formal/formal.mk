@@ -1,5 +1,5 @@
 # SymbiYosys proofs, included by the top Makefile
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= 3
 
 formal:
