@@ -37,7 +37,7 @@ RF_QUEUE_FULL = 1 << 2
 # landed and says if a case missed its corner.
 CASES = {
     "search": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
-    "straddle": dict(cn0=50.0, doppler=-600.0, code=2.3, bits=None, centre=0.0),
+    "straddle": dict(cn0=50.0, doppler=-600.0, code=1.3, bits=None, centre=0.0),
     "midbin": dict(cn0=50.0, doppler=3.5 * BIN_HZ, code=512.2, bits=None, centre=0.0),
     "edge": dict(cn0=52.0, doppler=-32 * BIN_HZ + 40.0, code=700.6, bits=None, centre=0.0),
     "bitflip": dict(cn0=56.0, doppler=900.0, code=150.1, bits=53100, centre=0.0),
