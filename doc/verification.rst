@@ -440,19 +440,16 @@ ring stops, re-arm it and check that the next record lands in the failed
 slot.
 
 The figures below come from the ``make test`` and ``make coverage`` of one
-run of ``.ci/run`` on a fresh clone, over 132 tests of the default build and
+run of ``.ci/run`` on a fresh clone, over 144 tests of the default build and
 21 of other builds. No exclusion was needed.
 
 =====================  ===================  =========================
 Figure                 Measured             Target
 =====================  ===================  =========================
-Line coverage          97.0% (5,396/5,563)  90%
-Branch coverage        94.6% (4,489/4,744)  90%
-Cover points           25 of 25 reached     every point at least once
+Line coverage          97.7% (5,526/5,654)  90%
+Branch coverage        95.7% (4,680/4,889)  90%
+Cover points           26 of 26 reached     every point at least once
 =====================  ===================  =========================
-
-The VMS refusal's cover point was added after that run, so the next run
-reports 26 points.
 
 ``build/tests/missed_lines.txt`` lists the lines and branches that no test
 reaches. Many of them are entries of constant tables written as functions
@@ -505,7 +502,6 @@ That ``make test`` took 55 minutes of wall time and gave 159 passes, no
 failure and the three known failures. ``make coverage`` on its databases gave
 97.0% of lines, 94.6% of branches and 26 of 26 cover points in 4 s, and
 ``make mutants`` gave the same 30 verdicts as before in 303 s of wall time.
-``make formal`` was not run, since its proofs and limits are unchanged.
 
 =============================================  ========
 Item                                           CPU s
@@ -519,6 +515,18 @@ loop_bn_30, loop_bn_35, loop_bn_45             231, 231, 226
 stats_acq_detect                               209
 ``make mutants``, 30 builds and tests          482
 =============================================  ========
+
+One ``.ci/run`` on a fresh clone with this arrangement took 2,571 s: 2,567 s
+for the tests, 1,250 s for the proofs and 1,109 s for the mutants, side by
+side. The machine was running synthesis, layout, the second simulator and
+other proofs at the same time (load average 14 to 29), so that figure is an
+upper bound for this machine class and the half-hour aim is not shown by it.
+The run failed two top-level tests whose stimulus no longer reached its case
+once the FIFO's new restart handshake moved the first sample's SC from 117 to
+106: ``top_acq_straddle`` (the peak fell at bin 2043, just outside the
+millisecond boundary) and ``top_acq_order`` (the model's peak slots were
+already in order). The straddle code phase moved from 2.3 to 1.3 chips and
+the order test from seed 38 to seed 39, and both reach their case again.
 
 Second simulator
 ----------------
