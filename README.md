@@ -78,8 +78,9 @@ channels, `EN_L5 = 1`, `EN_MPMON = 1`). The L1-only part sets `EN_L5 = 0` and
 ## Running
 
 The tests need Verilator 5, slang, Python 3 with NumPy and SciPy, SymbiYosys
-for `make formal`, and the synthesis tool for `make elab`. `.ci/run` installs
-the Python packages and runs the CI set.
+for `make formal`, and the synthesis tool for `make elab`. The testbench
+builds go through ccache where it is installed. `.ci/run` installs the Python
+packages and ccache and runs the CI set.
 
 | Command | What it does |
 |---|---|
@@ -116,7 +117,7 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | DLL noise bandwidth, programmed 1.006 Hz | within 25% | 1.088, 1.155 and 1.029 Hz at 30, 35 and 45 dB-Hz | `make test` (`loop_bn_30`, `loop_bn_35`, `loop_bn_45`) |
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
-| Line and branch coverage, default build | 90% each | lines 97.0%, branches 94.6%, 25 of 25 cover points | `make coverage` |
+| Line and branch coverage, default build | 90% each | lines 97.7%, branches 95.7%, 26 of 26 cover points | `make coverage` |
 | Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch, NCO step and job queue (exactly one record, and within a bound with or without samples) proved unbounded; the FIFO proof does not close (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 342,261 cells +59 ps, L1-only 317,921 cells +17 ps | `make synth` |
