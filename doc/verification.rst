@@ -564,8 +564,8 @@ Open cases
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
 each with its reason there and a line in the README's known issues:
 ``loop_fll_pullin`` and ``track_dll_pullin`` (the loop design, the model
-agrees), and ``fsva_fifo_stale_ack`` with the proof tasks ``fifo_order_free``
-and ``fifo_order_prove`` (the FIFO's reset handshake).
+agrees), and the proof task ``fifo_order_prove`` (the FIFO's induction does
+not close, see ``doc/formal.rst``).
 
 The stalled-reset tests check only what the interface specification states
 about a reset of one domain. It leaves these cases open, so the tests accept
