@@ -31,19 +31,19 @@ RF_QUEUE_FULL = 1 << 2
 
 # Signal and job of each case: C/N0, Doppler in Hz, code phase in chips at
 # file sample 0, the file sample of a data edge, centre frequency in Hz.
-# The file reaches the core about 100 samples after SC 0 and the capture
+# The file reaches the core about 106 samples after SC 0 and the capture
 # starts at SC 40,920, so the code phase seen by the capture is about 2.5
 # chips less than the one given here. The checker recomputes where the signal
 # landed and says if a case missed its corner.
 CASES = {
     "search": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
-    "straddle": dict(cn0=50.0, doppler=-600.0, code=1.3, bits=None, centre=0.0),
+    "straddle": dict(cn0=50.0, doppler=-600.0, code=2.6, bits=None, centre=0.0),
     "midbin": dict(cn0=50.0, doppler=3.5 * BIN_HZ, code=512.2, bits=None, centre=0.0),
     "edge": dict(cn0=52.0, doppler=-32 * BIN_HZ + 40.0, code=700.6, bits=None, centre=0.0),
     "bitflip": dict(cn0=56.0, doppler=900.0, code=150.1, bits=53100, centre=0.0),
     "queue": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "restart": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
-    "order": dict(cn0=48.0, doppler=-1700.0, code=1010.4, bits=None, centre=0.0),
+    "order": dict(cn0=48.0, doppler=-1700.0, code=1009.9, bits=None, centre=0.0),
     "timeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "captimeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "handoff": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
