@@ -440,3 +440,10 @@ Code review of the RTL
        A late done or abort of the abandoned capture is ignored, and the next
        capture waits for busy low.
      - ``det_model_timeout``, ``top_acq_cap_timeout``
+   * - C30
+     - At a four-state start gnl_async_fifo evaluates its unique state case
+       while its synchronized resets and state are still unknown, and the
+       second simulator warns once per clock at the first edge.
+     - low
+     - None yet. The warning stops at the first reset edge and no test fails.
+     - every ``dv/top`` test in ``make test-sim2`` (a warning)

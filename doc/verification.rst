@@ -525,8 +525,9 @@ The run failed two top-level tests whose stimulus no longer reached its case
 once the FIFO's new restart handshake moved the first sample's SC from 117 to
 106: ``top_acq_straddle`` (the peak fell at bin 2043, just outside the
 millisecond boundary) and ``top_acq_order`` (the model's peak slots were
-already in order). The straddle code phase moved from 2.3 to 1.3 chips and
-the order test from seed 38 to seed 39, and both reach their case again.
+already in order). The straddle signal now starts at 2.6 chips instead of 2.3
+and the order signal at 1,009.9 chips instead of 1,010.4, and both reach
+their case again with the first sample at SC 106 or at SC 117.
 
 Second simulator
 ----------------
@@ -557,6 +558,15 @@ its next word. This was a fault of the synchronizer, not of the testbench, and
 the same stale request also delivered words twice. The synchronizer now runs
 a restart after each reset (see ``doc/spec/lib.rst``). After the change the
 ``lib_req_ack`` and ``fe`` tests pass in both simulators.
+
+On the RTL of this release ``make test-sim2`` (JOBS = 3) ran 165 tests in
+1,006 s of wall time and 2,124 CPU seconds on a loaded machine. All passed
+except ``loop_fll_pullin``, a listed known failure, and the two acquisition
+cases above, which failed in both simulators before their stimulus was moved
+and pass in both after. Every top-level test warns once per clock at the first
+edge that a unique case of gnl_async_fifo matched no item, because its
+synchronized resets and state are still unknown there. The warning is not a
+failure.
 
 Open cases
 ----------
