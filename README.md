@@ -151,6 +151,7 @@ found by a probe or by reasoning.
 | Seeded L5 start | The seed arithmetic is checked to 2e-5 L5 chip against a float reference (`loop_seed_l5`), but no test runs a seeded L5 channel through gnl_trk on L5 samples. |
 | FIFO proof | The FIFO's induction (`fifo_order_prove`) is unknown at depth 8 after three attempts. Its helper invariants for the toggle handshake hold to 24 steps but cannot yet tell a stale echo from a fresh one, so the step fails on `h_echo_cleared`. The bounded tasks pass to 26 steps with free clocks, 28 with late synchronizer samples, 24 with the read clock at least as fast and 34 without later resets (a full FIFO), but no proof reaches a pointer wrap (48 steps), which only simulation covers (`fsva_fifo_*`, `lib_fifo_*`). |
 | Reset cases left open | The interface specification does not say whether a sample reset during a core reset's FIFO handshake counts as a sample restart, how many samples a restart may lose, whether a capture waiting for its aligned start is in progress, or whether a search and the tracking channels run on unchanged through a sample restart. The stalled-reset tests (`top_reset_stall_*`) accept either outcome there (`doc/verification.rst`, Open cases). |
+| Top-level order case at 48 dB-Hz | Probe runs of the peak-order stimulus (1 ms coherent, one dwell, signal at a mid-bin Doppler) end NOT_FOUND for some seeds and code phases (1,011.4 chips with seed 38, and seeds 42 and 43 at 1,010.4 chips, the latter also on the earlier RTL), with the RTL and the model agreeing. The signal's margin over the largest of about 86,000 noise cells is small there, which may explain it. It has not been analysed further. |
 | Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. On the released RTL every other testbench passes there (165 tests), with `loop_fll_pullin` as a listed known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
 | gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
 | gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 59 ps on the port-to-port path from `i_start` to `o_start_ready`. The whole design meets. |
