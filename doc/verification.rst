@@ -516,14 +516,18 @@ stats_acq_detect                               209
 ``make mutants``, 30 builds and tests          482
 =============================================  ========
 
-One ``.ci/run`` on a fresh clone with this arrangement took 2,571 s: 2,567 s
-for the tests, 1,250 s for the proofs and 1,109 s for the mutants, side by
-side. The machine was running synthesis, layout, the second simulator and
-other proofs at the same time (load average 14 to 29), so that figure is an
-upper bound for this machine class and the half-hour aim is not shown by it.
-The run failed two top-level tests whose stimulus no longer reached its case
-once the FIFO's new restart handshake moved the first sample's SC from 117 to
-106: ``top_acq_straddle`` (the peak fell at bin 2043, just outside the
+Two runs of ``.ci/run`` on a fresh clone were timed with this arrangement,
+on the 8-core machine while it also ran synthesis, layout and gate-level
+simulation. The first took 2,571 s (load average 14 to 29): 2,567 s for the
+tests, 1,250 s for the proofs and 1,109 s for the mutants, side by side. The
+second, after the stimulus change below, took 1,705 s (load average 9 to 12):
+1,701 s for the tests, 604 s for the proofs and 418 s for the mutants, with
+205 passes and no failure. So the run meets the half-hour aim on this machine
+class even with other work beside it.
+
+The first run failed two top-level tests whose stimulus no longer reached its
+case once the FIFO's new restart handshake moved the first sample's SC from
+117 to 106: ``top_acq_straddle`` (the peak fell at bin 2043, just outside the
 millisecond boundary) and ``top_acq_order`` (the model's peak slots were
 already in order). The straddle signal now starts at 2.6 chips instead of 2.3
 and the order signal at 1,009.9 chips instead of 1,010.4, and both reach
