@@ -520,9 +520,11 @@ Two runs of ``.ci/run`` on a fresh clone were timed with this arrangement,
 on the 8-core machine while it also ran synthesis, layout and gate-level
 simulation. The first took 2,571 s (load average 14 to 29): 2,567 s for the
 tests, 1,250 s for the proofs and 1,109 s for the mutants, side by side. The
-second, after the stimulus change below, took 1,705 s (load average 9 to 12):
-1,701 s for the tests, 604 s for the proofs and 418 s for the mutants, with
-205 passes and no failure. So the run meets the half-hour aim on this machine
+second took 1,705 s (load average 9 to 12): 1,701 s for the tests, 604 s for
+the proofs and 418 s for the mutants, with 205 passes and no failure. It ran
+an earlier version of the stimulus change below (seed 39 for the order case,
+1.3 chips for the straddle case). The committed version replaced it after
+that run, and the two tests were run again on their own and pass. So the run meets the half-hour aim on this machine
 class even with other work beside it.
 
 The first run failed two top-level tests whose stimulus no longer reached its
