@@ -11,7 +11,11 @@ module gnl_top
     parameter bit          EN_L5      = 1'b1,
     parameter bit          EN_MPMON   = 1'b1,
     parameter int unsigned CODE_CHIPS = 1023,
-    parameter int unsigned JOB_DEPTH  = 8
+    parameter int unsigned JOB_DEPTH  = 8,
+    // The netlist was built with the package default, so this one is not used
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned CORE_MS_CYCLES = gnl_pkg::CORE_MS_CYCLES
+    /* verilator lint_on VARHIDDEN */
 ) (
     input  logic             i_sample_clk,
     input  logic             i_sample_rst_n,
@@ -74,9 +78,13 @@ module gnl_top
   // Internal nets that the testbench probes
   logic                          acq_abort;
   logic                          cap_abort;
+  logic                          cap_busy;
   logic                          cap_done;
   logic        [       SC_W-1:0] cap_sc;
   logic                          cap_start;
+  trk_cmt_t                      cmt;
+  logic                          cmt_ready;
+  logic                          cmt_valid;
   logic        [     CHIP_W-1:0] cbuf_addr;
   logic                          cbuf_chip;
   logic                          cbuf_we;
@@ -86,10 +94,16 @@ module gnl_top
   logic                          ct_last_ms;
   part_t       [    FFT_PAR-1:0] ct_pts;
   logic                          ct_valid;
+  dump_t                         dump;
+  logic                          dump_ready;
+  logic                          dump_valid;
   iq_t                           fe_l1;
   iq_t                           fe_l5;
   logic                          fe_tmark;
   logic                          fe_valid;
+  handoff_t                      ho;
+  logic                          ho_ready;
+  logic                          ho_valid;
   logic        [  NUM_BANDS-1:0] imit_blank;
   iq_t         [  NUM_BANDS-1:0] imit_smp;
   logic        [  NUM_BANDS-1:0] imit_valid;
@@ -115,12 +129,22 @@ module gnl_top
   logic        [    SNAP_AW-1:0] snap_addr;
   logic        [SNAP_WORD_W-1:0] snap_wdata;
   logic                          snap_we;
+  start_req_t                    start;
+  logic                          start_ready;
+  logic                          start_valid;
+  nco_upd_t                      upd;
+  logic                          upd_ready;
+  logic                          upd_valid;
 
   assign acq_abort     = 1'b0;
   assign cap_abort     = 1'b0;
+  assign cap_busy      = 1'b0;
   assign cap_done      = 1'b0;
   assign cap_sc        = '0;
   assign cap_start     = 1'b0;
+  assign cmt           = '0;
+  assign cmt_ready     = 1'b0;
+  assign cmt_valid     = 1'b0;
   assign cbuf_addr     = '0;
   assign cbuf_chip     = 1'b0;
   assign cbuf_we       = 1'b0;
@@ -130,10 +154,16 @@ module gnl_top
   assign ct_last_ms    = 1'b0;
   assign ct_pts        = '0;
   assign ct_valid      = 1'b0;
+  assign dump          = '0;
+  assign dump_ready    = 1'b0;
+  assign dump_valid    = 1'b0;
   assign fe_l1         = '0;
   assign fe_l5         = '0;
   assign fe_tmark      = 1'b0;
   assign fe_valid      = 1'b0;
+  assign ho            = '0;
+  assign ho_ready      = 1'b0;
+  assign ho_valid      = 1'b0;
   assign imit_blank    = '0;
   assign imit_smp      = '0;
   assign imit_valid    = '0;
@@ -159,6 +189,15 @@ module gnl_top
   assign snap_addr     = '0;
   assign snap_wdata    = '0;
   assign snap_we       = 1'b0;
+  assign start         = '0;
+  assign start_ready   = 1'b0;
+  assign start_valid   = 1'b0;
+  assign upd           = '0;
+  assign upd_ready     = 1'b0;
+  assign upd_valid     = 1'b0;
+
+  // Stands in for the probed nets of gnl_time
+  gnl_gates_time u_time ();
 
   gnl_top_netlist u_netlist (.*);
 

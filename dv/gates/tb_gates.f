@@ -6,6 +6,9 @@
 ../tb/gnl_tb_pkg.sv
 ../tb/gnl_tb_axi_mem.sv
 ../tb/gnl_tb_adc.sv
+../tb/gnl_tb_cover.sv
 ../tb/gnl_tb_top.sv
+gnl_gates_time_tie.sv
+gnl_gates_time.sv
 gnl_top_gates.sv
 -F ../macros/macros.f
