@@ -8,14 +8,11 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-The synthesis, equivalence, layout and gate-level figures below were measured
-before six later RTL changes, which have not been through these flows yet: the
-rounded DC estimate of gnl_fe, the dump FIFO of gnl_trk in a two-port RAM, the
-abandoned measurement epoch (gnl_trk and gnl_time), the wait bound and held
-code-memory writes (gnl_time, gnl_code), the record peak order and abort path
-of gnl_det, and the loop engine's new normalization and third-order PLL
-(gnl_loop). The shared multipliers of gnl_imit were synthesized on their own
-(``make synth-unit UNIT=gnl_imit``) but not laid out.
+Every figure in the synthesis, equivalence, layout and gate-level tables and
+results below was measured on the frozen RTL, commit 693ffe4 (tag
+``rtl-freeze``). The acquisition search on gates used the testbench shell of
+``dv/gates`` as of commit d499da5, because the top testbench had moved on from
+the shell at 693ffe4 (see Gate level).
 
 Constraints
 -----------
@@ -88,10 +85,10 @@ RAM macros
 
 The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
 the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
-halo, take the least floorplan area. The default build now holds 94 macros
-with 58,099 square micrometres of macro area, against 60 macros and 109,611
+halo, take the least floorplan area. The default build holds 107 macros with
+62,021 square micrometres of macro area, against 60 macros and 109,611
 square micrometres with the earlier fixed choice. Most of the saving is the
-corner-turn RAM, whose 512 x 40 banks now take four fakeram7_128x64 each
+corner-turn RAM, whose 512 x 40 banks take four fakeram7_128x64 each
 instead of two fakeram7_2048x39.
 
 Register files in layout
@@ -139,16 +136,16 @@ met unit shows little slack.
      - Slack (ps)
      - Equivalence
    * - gnl_fe
-     - 8,704
-     - 1,897
-     - 1,200
-     - +2
+     - 9,046
+     - 2,002
+     - 1,253
+     - +1
      - equal
    * - gnl_imit
-     - 23,565
-     - 3,371
-     - 3,364
-     - +9
+     - 16,298
+     - 2,426
+     - 2,265
+     - +17
      - equal
    * - gnl_dec
      - 5,001
@@ -157,52 +154,53 @@ met unit shows little slack.
      - +177
      - equal
    * - gnl_code
-     - 19,067
-     - 5,022
-     - 10,027
-     - +20
+     - 18,972
+     - 5,019
+     - 10,018
+     - +9
      - equal
    * - gnl_acq
-     - 36,725
+     - 36,923
      - 8,706
-     - 30,170
-     - +1
+     - 30,185
+     - +15
      - equal
    * - gnl_dfft
-     - 52,713
+     - 52,724
      - 13,063
-     - 19,084
-     - +65
+     - 19,085
+     - +91
      - equal
    * - gnl_det
-     - 31,815
-     - 9,880
-     - 5,157
-     - +17
+     - 33,396
+     - 10,347
+     - 5,388
+     - 0
      - equal
    * - gnl_trk
-     - 52,603
-     - 15,028
-     - 13,065
+     - 51,422
+     - 14,422
+     - 14,842
      - +45
      - equal
    * - gnl_loop
-     - 34,748
-     - 6,581
-     - 12,172
-     - +5
+     - 35,566
+     - 6,668
+     - 14,015
+     - +9
      - equal
    * - gnl_time
-     - 52,164
-     - 12,700
-     - 10,288
-     - -59
+     - 54,117
+     - 14,296
+     - 11,037
+     - -6
      - equal
 
-gnl_time misses the clock on its own by 59 ps, on the path from
-``i_start`` to ``o_start_ready``. That path runs from port to port, so the
-unit constraints leave it only 20% of the period. In the whole design
-(below) the same logic meets the clock.
+gnl_time misses the clock on its own by 6 ps, on the path from
+``i_ch_enabled`` to ``o_ccfg_we``. That path runs from port to port, through
+the 72-way pick of the channel's enable bit, so the unit constraints leave it
+only 20% of the period. The same logic meets the clock in the whole design
+(below) and at the layout size of 8 channels.
 
 Full-size synthesis
 -------------------
@@ -221,24 +219,29 @@ Measured with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 342,261
-     - 80,796
-     - 109,132
-     - +59
-     - 50 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 28 fakeregfile_128x64
+     - 340,074
+     - 81,090
+     - 112,156
+     - +42
+     - 55 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 36 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 317,921
-     - 80,627
-     - 101,556
-     - +17
-     - 44 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 24 fakeregfile_64x64
+     - 324,111
+     - 81,643
+     - 104,536
+     - +30
+     - 47 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 32 fakeregfile_64x64
+
+In both builds the latest path runs inside the tracking datapath
+(``u_trk.u_dp.s2_r`` to ``u_trk.u_dp.ctl_r``).
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. The 94 macros are compared at their pins. The proof runs
-with both clocks, so glitches on clocks and resets and the clock-domain
-crossings are not checked, and values the RTL leaves unknown (an out-of-range
-index, a read of an unwritten word) may take any value in the netlist.
+RTL in one proof. The macros (107 in the default build, 94 in the L1-only
+build) are compared at their pins. The proof runs with both clocks, so
+glitches on clocks and resets and the clock-domain crossings are not checked,
+and values the RTL leaves unknown (an out-of-range index, a read of an
+unwritten word) may take any value in the netlist. Both netlists have the
+cell counts of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -256,9 +259,9 @@ Layout
 The layout build has 32 lanes, 6 L1 and 2 L5 channels and both options on.
 It is well over 40,000 cells, so ``make pnr`` lays it out unit by unit from
 one flow configuration (``syn/pnr/config.mk``) and the unit constraints
-above. ``syn/pnr/units.mk`` gives each unit's parameters. gnl_dfft, gnl_trk
-and gnl_time are over 40,000 cells on their own. Their size barely depends on
-lanes or channels, so they are laid out whole. A unit passes when every net is
+above. ``syn/pnr/units.mk`` gives each unit's parameters. gnl_dfft, gnl_det,
+gnl_trk, gnl_loop and gnl_time are over 40,000 cells on their own even at
+these sizes, and each is still laid out whole. A unit passes when every net is
 routed, the router leaves no DRC violation, setup and hold slack are not
 negative at either corner, and the routed netlist is proved equal to the RTL.
 ``make pnr-table`` prints the table below from the units' reports.
@@ -275,18 +278,18 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - Equivalence
      - Macros
    * - gnl_fe
-     - 10,767
-     - 2,983
-     - 237 / 48
-     - 730 / 10
+     - 11,077
+     - 3,109
+     - 259 / 41
+     - 732 / 10
      - clean
      - equal
      - none
    * - gnl_imit
-     - 27,089
-     - 8,388
-     - 26 / 54
-     - 621 / 13
+     - 18,713
+     - 5,646
+     - 72 / 50
+     - 655 / 12
      - clean
      - equal
      - none
@@ -299,53 +302,53 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - equal
      - none
    * - gnl_code
-     - 17,054
+     - 17,572
      - 40,082
-     - 424 / 55
-     - 837 / 11
+     - 39 / 54
+     - 206 / 10
      - clean
      - equal
      - 2 fakeram7_2048x39
    * - gnl_acq
-     - 34,806
+     - 35,785
      - 49,197
-     - 157 / 45
-     - 698 / 9
+     - 158 / 44
+     - 717 / 9
      - clean
      - equal
      - 5 fakeram7_256x256, 8 fakeram7_128x64
    * - gnl_dfft
-     - 61,565
+     - 61,246
      - 26,639
-     - 155 / 41
-     - 282 / 9
+     - 210 / 41
+     - 286 / 8
      - clean
      - equal
      - 1 fakeram7_256x256
    * - gnl_det
-     - 46,138
-     - 12,762
-     - 81 / 40
-     - 677 / 7
+     - 49,335
+     - 13,385
+     - 106 / 36
+     - 682 / 7
      - clean
      - equal
      - none
    * - gnl_trk
-     - 78,944
-     - 26,437
-     - 121 / 29
-     - 505 / 4
+     - 88,160
+     - 30,460
+     - 110 / 36
+     - 539 / 7
      - clean
      - equal
      - 15 fakeregfile_32x46
    * - gnl_loop
-     - 49,821
-     - 14,986
-     - 97 / 39
-     - 240 / 8
+     - 53,634
+     - 16,138
+     - 25 / 41
+     - 233 / 9
      - clean
      - equal
-     - 2 fakeram7_128x64
+     - 3 fakeram7_128x64
    * - gnl_time
      - 85,760
      - 22,012
@@ -359,20 +362,18 @@ Cells are the standard cells after routing, fillers and taps left out, and the
 core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
-Each figure comes from ``make pnr-<unit>``, and every unit meets every
-target. The gnl_time row was measured on commit 2c0ef85, after the timing fix
-above. The other rows predate the later RTL changes listed at the top of this
-page. gnl_acq, gnl_loop, gnl_trk and gnl_time were laid out for the first time
-with the new macro choice.
+Each figure comes from ``make pnr`` (``make pnr-table`` prints the table),
+and every unit meets every target. gnl_time has the least setup slack at the
+slow corner (22 ps), followed by gnl_loop (25 ps) and gnl_code (39 ps).
 
 Note that gnl_time still needs far more hold buffers than the other units:
 about 13,300 after clock tree synthesis and 5,600 more after global routing.
 The unit constraints launch an input 20 ps after an ideal clock edge, while
 the registers of gnl_time capture about 200 ps after that edge through the
 unit's own clock tree (190 to 220 ps at the slow corner after routing), so
-every flop fed from a port needs that delay added.
-Before the fix, about 7,400 such flops sat behind the three wide record inputs
-and repair ran out of buffers (15,204, with 124 ps of hold still missing). A
+every flop fed from a port needs that delay added. Before the fix, about 7,400
+such flops sat behind the three wide record inputs and repair ran out of
+buffers (15,204, with 124 ps of hold still missing). A
 trial outside the repository timed the ports against a virtual clock with the
 spread of the unit's own clock latency (80.9 ps early, 356.2 ps late), which
 made hold worse (-259 ps at BC), so the constraints were left as they are.
@@ -389,29 +390,35 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes. With the resets never asserted the same check fails, so
-it does see unknown values.
+AGC words. It passes on the frozen netlist. In an earlier run with the resets
+never asserted the same check failed, so it does see unknown values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist. The netlist keeps
 none of the internal nets that the checker traces, so the RTL runs the same
 stimulus first and its trace stands in, and the checker then holds the
-netlist's ring records to the transaction model's results. It passes. The
-netlist wrote the capture and the verified search record, both equal byte for
-byte to the RTL's, and the checker found the model's peak (code bin 595,
-Doppler bin 3) with no problem. The netlist simulates about 150 to 200
-samples a second in the four-state simulator, so the run takes about 95
-minutes. Its steps were run one by one, on the RTL run of the same test from
-``dv/macros/tests.txt``, rather than through the make target in one go.
+netlist's ring records to the transaction model's results. On the frozen RTL
+the target cannot run as it stands. The top testbench now sets
+``CORE_MS_CYCLES``, instantiates its cover points and probes several new
+internal nets, and the shell in ``dv/gates`` at 693ffe4 has none of them, so
+the netlist simulation stops at elaboration. Commit d499da5 brings the shell
+up to date.
+
+With that shell, the netlist run of the same stimulus was started by hand
+with the target's own commands, next to the RTL run rather than after it. Its
+stimulus files are byte for byte those of the RTL run, which passes. The
+netlist simulated about 10,000 to 14,000 samples a minute, against about
+875,000 samples for the whole search, so a run takes over an hour on a loaded
+machine. It had reached 430,000 samples with no failure when this page was
+written, and it has no result yet.
 
 What was not run
 ----------------
 
 gnl_top is not laid out whole, since it is far over 40,000 cells, and no unit
-is laid out at full size. The full-size tracking unit would place eleven
+is laid out at full size. The full-size tracking unit would place
 fakeregfile_128x64 tiles, and the column placement was shown to route that
-macro only on the wrapper alone with two tiles. gnl_time misses setup and
-hold in layout (above). The gate-level runs use the default build at full
-size. The L1-only netlist and the layout-size netlist were not simulated, and
-no netlist was simulated with timing. The full-size design is timed at the slow
-corner only, by the synthesis estimate.
+macro only on the wrapper alone with two tiles. The gate-level runs use the
+default build at full size. The L1-only netlist and the layout-size netlist
+were not simulated, and no netlist was simulated with timing. The full-size
+design is timed at the slow corner only, by the synthesis estimate.
