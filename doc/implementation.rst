@@ -404,13 +404,14 @@ internal nets, and the shell in ``dv/gates`` at 693ffe4 has none of them, so
 the netlist simulation stops at elaboration. Commit d499da5 brings the shell
 up to date.
 
-With that shell, the netlist run of the same stimulus was started by hand
-with the target's own commands, next to the RTL run rather than after it. Its
-stimulus files are byte for byte those of the RTL run, which passes. The
-netlist simulated about 10,000 to 14,000 samples a minute, against about
-875,000 samples for the whole search, so a run takes over an hour on a loaded
-machine. It had reached 430,000 samples with no failure when this page was
-written, and it has no result yet.
+With that shell the search passes on the frozen netlist. Its steps were the
+target's own commands, run by hand, with the netlist run started next to the
+RTL run instead of after it and allowed four threads. The stimulus files of
+the two runs are equal byte for byte. The netlist wrote the capture and the
+verified search record, both equal byte for byte to the RTL's, and the
+checker found the model's peak (code bin 596, Doppler bin 2) with no problem.
+The netlist took 87 minutes for the 874,784 samples of the search on a loaded
+machine, between about 2,800 and 16,000 samples a minute.
 
 What was not run
 ----------------
