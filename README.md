@@ -121,15 +121,14 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Line and branch coverage, default build | 90% each | lines 97.7%, branches 95.7%, 26 of 26 cover points | `make coverage` |
 | Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch, NCO step and job queue (exactly one record, and within a bound with or without samples) proved unbounded; the FIFO proof does not close (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
-| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 342,261 cells +59 ps, L1-only 317,921 cells +17 ps | `make synth` |
-| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | nine of ten units meet all four; gnl_time misses setup by 30 ps and hold by 124 ps | `make pnr`, `make pnr-table` |
+| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 340,074 cells +42 ps, L1-only 324,111 cells +30 ps | `make synth` |
+| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 22 ps (gnl_time, slow corner) | `make pnr`, `make pnr-table` |
 | Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
-| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass | `make gates-reset`, `make gates-acq` |
+| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass (the search's steps run by hand with the target's commands, see `doc/implementation.rst`) | `make gates-reset`, `make gates-acq` |
 
-The synthesis, layout, equivalence and gate-level figures were measured before
-the last RTL changes listed in `doc/implementation.rst` and have not been
-rerun on them. The layout build is over 40,000 cells, so `make pnr` lays out
-each unit on its own from one configuration (`syn/pnr/config.mk`,
+The synthesis, layout, equivalence and gate-level figures were measured on
+the released RTL. The layout build is over 40,000 cells, so `make pnr` lays
+out each unit on its own from one configuration (`syn/pnr/config.mk`,
 `syn/pnr/units.mk`) and the unit constraints (`syn/gnl_unit.sdc`,
 `syn/gnl_fe.sdc`). The tools behind each target are listed in
 `tools/README.rst`.
@@ -154,9 +153,8 @@ found by a probe or by reasoning.
 | Reset cases left open | The interface specification does not say whether a sample reset during a core reset's FIFO handshake counts as a sample restart, how many samples a restart may lose, whether a capture waiting for its aligned start is in progress, or whether a search and the tracking channels run on unchanged through a sample restart. The stalled-reset tests (`top_reset_stall_*`) accept either outcome there (`doc/verification.rst`, Open cases). |
 | Top-level order case at 48 dB-Hz | Probe runs of the peak-order stimulus (1 ms coherent, one dwell, signal at a mid-bin Doppler) end NOT_FOUND for some seeds and code phases (1,011.4 chips with seed 38, and seeds 42 and 43 at 1,010.4 chips, the latter also on the earlier RTL), with the RTL and the model agreeing. The signal's margin over the largest of about 86,000 noise cells is small there, which may explain it. It has not been analysed further. |
 | Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. On the released RTL every other testbench passes there (165 tests), with `loop_fll_pullin` as a listed known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
-| gnl_time layout | Routed with no DRC violation and proved equal at 32 lanes, but misses setup by 30 ps (slow corner, `i_sc` to `u_base.sc_lead_r`) and hold by 124 ps (slow) and 98 ps (fast) on 8,448 paths from the record inputs straight into the record FIFO. Hold repair stops at its buffer limit. Two attempts: the layout as it stands, and the ports timed against the unit's own clock latency, which made hold worse. |
-| gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 59 ps on the port-to-port path from `i_start` to `o_start_ready`. The whole design meets. |
-| Implementation figures | Synthesis, layout, equivalence and gate-level figures were measured before the last RTL changes (`doc/implementation.rst` lists them) and have not been rerun on them. No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only fakeregfile_64x64 model is not run by any test. `make gates-acq` takes about 95 minutes and is not in CI. |
+| gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 6 ps on the port-to-port path from `i_ch_enabled` to `o_ccfg_we` (`make synth-eq`), because the unit constraints leave a port-to-port path 20% of the period. The whole design and the 8-channel layout meet. Building `o_ccfg_we` from a registered copy of the channel's enable bit would remove the path. |
+| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. The acquisition search on gates ran the steps of `make gates-acq` by hand, with the netlist run beside the RTL run. `make gates-acq` takes about 90 minutes and is not in CI, and its testbench shell (`dv/gates`) must follow every new parameter or probe of the top testbench by hand. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
