@@ -8,6 +8,11 @@ one of 48 L1 C/A or 24 L5 tracking channels. A shared loop engine closes the
 carrier and code loops. The host sees AXI4-Lite registers and an AXI4 master
 that writes result, measurement and correlation records into rings.
 
+This is release 1.0. Every feature of the requirements is built, no data
+corruption or hang is known, and every figure below was measured on this
+RTL. What still misses a target or a sign-off check is listed, with its best
+figure, under Known issues.
+
 ```
  L1 4b I/Q --+                      +-- imit L1 -- dec L1 --+-- 4.092 Msps ----------+
              +-- fe (async FIFO) ---+                       +-- 2.046 Msps -- snapshot
