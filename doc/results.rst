@@ -85,12 +85,12 @@ the commands in the last section.
    * - Tone
      - The detection figure at 42 dB-Hz with a tone 30 dB above the noise
      - make test-stats_acq_tone
-     - 99 of 100 (99%), no wrong peak verified
+     - 100 of 100 (100%), no wrong peak verified
      - pass
    * - Pulses
      - The detection figure at 42 dB-Hz with 10%-duty pulses
      - make test-stats_acq_pulse
-     - 100 of 100 (100%), no wrong peak verified
+     - 99 of 100 (99%), one wrong peak verified
      - pass
    * - Throughput
      - At most 390,000 core cycles per PRN for a full-range 10 ms search
@@ -155,8 +155,16 @@ the same cells every millisecond, so verification on fresh data passes it
 like a weak signal. The tone itself was not the cause: with the notch off and
 no tone the snapshot carried the same DC. The estimate is now rounded, the
 snapshot's DC falls to about -28 dB against the rest, and the 100 trials
-detect 99 with no wrong peak verified. The test prints the snapshot DC level
+detect all 100 with no wrong peak verified. The test prints the snapshot DC level
 and the count of wrong peaks verified beside the detection figure.
+
+The FIFO's reset handshake changed after the earlier runs, and the first
+sample now reaches the core at a different SC, so every trial's snapshot
+holds other samples than before. In the pulse case trial 38 then verified a
+wrong peak (code bin 700 and Doppler bin -26, against the signal at 506 and
+-19), which was the strongest peak of its dwell. With noise alone a wrong
+peak passes two of three tests about once in 800. Whether this one was noise
+or a residue of the pulses has not been analysed.
 
 A rough estimate of the signal energy in the true cells of the first eight
 trials of each test gives about the same value for the 40 dB-Hz detection

@@ -115,8 +115,8 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 |---|---|---|---|
 | Detection at 40 dB-Hz, 1 ms coherent, 10 ms NC, ±10 kHz | at least 90% of 100 trials | 100 of 100, no wrong peak verified | `make test` (`stats_acq_detect`) |
 | Per-cell crossing rate on noise, NC = 1, 261,888 cells | within 25% of exp(-R/2σ²) | 0.01107 against 0.01111 (ratio 0.996) | `make test` (`stats_acq_crossing`) |
-| Detection at 42 dB-Hz with a tone 30 dB above the noise, 100 trials | at least 90% | 99 of 100, no wrong peak verified | `make test` (`stats_acq_tone`) |
-| Detection at 42 dB-Hz with 10%-duty pulses, 100 trials | at least 90% | 100 of 100, no wrong peak verified | `make test` (`stats_acq_pulse`) |
+| Detection at 42 dB-Hz with a tone 30 dB above the noise, 100 trials | at least 90% | 100 of 100, no wrong peak verified | `make test` (`stats_acq_tone`) |
+| Detection at 42 dB-Hz with 10%-duty pulses, 100 trials | at least 90% | 99 of 100, one wrong peak verified | `make test` (`stats_acq_pulse`) |
 | Core cycles per PRN, full-range 10 ms search, 128 lanes | at most 390,000 | 353,913 (one peak verified), 375,760 (absent PRN, two peaks verified) | `make test` (`stats_acq_cycles`) |
 | Tracking at 30 dB-Hz, 20 Hz/s ramp, 12 runs of 300 ms after 500 ms of settling, FLL-assisted default | no slip, RMS code error at most 0.05 chip and 1.5 times textbook | 0 slips in 12 runs, RMS code error 0.0470 chip, 1.16 times textbook at the measured 1.088 Hz | `make test` (`track_30dbhz_fll`, `track_30dbhz`) |
 | Loop engine cycles per update | 6,800 available | 585 mean, 749 worst | `make test` (`loop_track`) |
@@ -157,6 +157,7 @@ found by a probe or by reasoning.
 | FIFO proof | The FIFO's induction (`fifo_order_prove`) is unknown at depth 8 after three attempts. Its helper invariants for the toggle handshake hold to 24 steps but cannot yet tell a stale echo from a fresh one, so the step fails on `h_echo_cleared`. The bounded tasks pass to 26 steps with free clocks, 28 with late synchronizer samples, 24 with the read clock at least as fast and 34 without later resets (a full FIFO), but no proof reaches a pointer wrap (48 steps), which only simulation covers (`fsva_fifo_*`, `lib_fifo_*`). |
 | Reset cases left open | The interface specification does not say whether a sample reset during a core reset's FIFO handshake counts as a sample restart, how many samples a restart may lose, whether a capture waiting for its aligned start is in progress, or whether a search and the tracking channels run on unchanged through a sample restart. The stalled-reset tests (`top_reset_stall_*`) accept either outcome there (`doc/verification.rst`, Open cases). |
 | Top-level order case at 48 dB-Hz | Probe runs of the peak-order stimulus (1 ms coherent, one dwell, signal at a mid-bin Doppler) end NOT_FOUND for some seeds and code phases (1,011.4 chips with seed 38, and seeds 42 and 43 at 1,010.4 chips, the latter also on the earlier RTL), with the RTL and the model agreeing. The signal's margin over the largest of about 86,000 noise cells is small there, which may explain it. It has not been analysed further. |
+| Wrong peak in a pulse trial | Trial 38 of `stats_acq_pulse` verifies a wrong peak (code bin 700, Doppler bin -26, against the signal at 506 and -19), the strongest peak of its dwell. It appeared when the FIFO's new restart timing changed every trial's snapshot. Whether it is noise or a residue of the pulses has not been analysed. |
 | Second simulator | The statistical and tracking trials are not run in `make test-sim2`, because their check scripts start further runs of the Verilator binary. On the released RTL every other testbench passes there (165 tests), with `loop_fll_pullin` as a listed known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
 | gnl_time unit synthesis | On its own at full size gnl_time misses the clock by 6 ps on the port-to-port path from `i_ch_enabled` to `o_ccfg_we` (`make synth-eq`), because the unit constraints leave a port-to-port path 20% of the period. The whole design and the 8-channel layout meet. Building `o_ccfg_we` from a registered copy of the channel's enable bit would remove the path. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. The acquisition search on gates ran the steps of `make gates-acq` by hand, with the netlist run beside the RTL run. `make gates-acq` takes about 90 minutes and is not in CI, and its testbench shell (`dv/gates`) must follow every new parameter or probe of the top testbench by hand. |
