@@ -9,8 +9,7 @@ figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
 Every figure in the synthesis, equivalence, layout and gate-level tables and
-results below was measured on the frozen RTL, commit 693ffe4 (tag
-``rtl-freeze``). The acquisition search on gates used the testbench shell of
+results below was measured on the RTL of this release, as of commit 693ffe4. The acquisition search on gates used the testbench shell of
 ``dv/gates`` as of commit d499da5, because the top testbench had moved on from
 the shell at 693ffe4 (see Gate level).
 
@@ -390,21 +389,21 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes on the frozen netlist. In an earlier run with the resets
+AGC words. It passes on the netlist of this release. In an earlier run with the resets
 never asserted the same check failed, so it does see unknown values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist. The netlist keeps
 none of the internal nets that the checker traces, so the RTL runs the same
 stimulus first and its trace stands in, and the checker then holds the
-netlist's ring records to the transaction model's results. On the frozen RTL
+netlist's ring records to the transaction model's results. At 693ffe4
 the target cannot run as it stands. The top testbench now sets
 ``CORE_MS_CYCLES``, instantiates its cover points and probes several new
 internal nets, and the shell in ``dv/gates`` at 693ffe4 has none of them, so
 the netlist simulation stops at elaboration. Commit d499da5 brings the shell
 up to date.
 
-With that shell the search passes on the frozen netlist. Its steps were the
+With that shell the search passes on the netlist of this release. Its steps were the
 target's own commands, run by hand, with the netlist run started next to the
 RTL run instead of after it and allowed four threads. The stimulus files of
 the two runs are equal byte for byte. The netlist wrote the capture and the
