@@ -9,9 +9,10 @@ figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
 Every figure in the synthesis, equivalence, layout and gate-level tables and
-results below was measured on the RTL of this release, as of commit 693ffe4. The acquisition search on gates used the testbench shell of
-``dv/gates`` as of commit d499da5, because the top testbench had moved on from
-the shell at 693ffe4 (see Gate level).
+results below was measured on the RTL of this release, as of commit 693ffe4.
+The acquisition search on gates used the testbench shell of ``dv/gates`` as
+of commit d499da5, because the top testbench had moved on from the shell at
+693ffe4 (see Gate level).
 
 Constraints
 -----------
