@@ -15,7 +15,7 @@ import gnl_model as model  # noqa: E402
 import gnl_path as path  # noqa: E402
 import gnl_track as track  # noqa: E402
 from check_acq import decode_result, expected_record  # noqa: E402
-from check_track import DUMP_FIELDS, UPDATE_FIELDS, compare_list, read_trace  # noqa: E402
+from check_track import DUMP_FIELDS, UPDATE_FIELDS, compare_list, compare_pairs, read_trace  # noqa: E402
 
 SHOWN = 6
 MATCH_RUN = 8
@@ -299,15 +299,7 @@ def check_tracking(expected, config, problems):
             problems.append(f"no {name.upper()} pairs traced")
             last_pair[band] = -1
             continue
-        problems += model.check_pair_stream(seen, step, f"{name.upper()} pairs")
-        want = pairs[band]
-        inside = [(sc // step, value) for sc, value in seen if sc // step < len(want)]
-        bad = [(n, value) for n, value in inside if int(want[n]) != value]
-        for n, value in bad[:SHOWN]:
-            problems.append(f"{name.upper()} pair {n} (SC {n * step}): seen {value:04x}, expected {int(want[n]):04x}")
-        if len(bad) > SHOWN:
-            problems.append(f"{len(bad)} {name.upper()} pairs differ in all")
-        last_pair[band] = min(seen[-1][0] // step, len(want) - 1)
+        last_pair[band] = compare_pairs(name.upper(), seen, pairs[band], step, problems)
 
     trace = read_trace("trace_track.txt")
     starts = {}

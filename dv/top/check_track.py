@@ -100,6 +100,18 @@ def compare_list(label, seen, want, fields, problems):
     return same
 
 
+def compare_pairs(label, seen, want, step, problems):
+    """Check one band's traced pairs against the model's, and return the last pair the model must run to."""
+    problems.extend(model.check_pair_stream(seen, step, f"{label} pairs"))
+    inside = [(sc // step, value) for sc, value in seen if sc // step < len(want)]
+    bad = [(n, value) for n, value in inside if int(want[n]) != value]
+    for n, value in bad[:SHOWN]:
+        problems.append(f"{label} pair {n} (SC {n * step}): seen {value:04x}, expected {int(want[n]):04x}")
+    if len(bad) > SHOWN:
+        problems.append(f"{len(bad)} {label} pairs differ in all")
+    return min(seen[-1][0] // step, len(want) - 1)
+
+
 def main():
     problems = []
     config = json.loads(pathlib.Path("track_config.json").read_text())
@@ -136,15 +148,7 @@ def main():
             problems.append(f"no {name.upper()} pairs traced")
             last_pair[band] = -1
             continue
-        problems += model.check_pair_stream(seen, step, f"{name.upper()} pairs")
-        want = pairs[band]
-        inside = [(sc // step, value) for sc, value in seen if sc // step < len(want)]
-        bad = [(n, value) for n, value in inside if int(want[n]) != value]
-        for n, value in bad[:SHOWN]:
-            problems.append(f"{name.upper()} pair {n}: seen {value:04x}, expected {int(want[n]):04x}")
-        if len(bad) > SHOWN:
-            problems.append(f"{len(bad)} {name.upper()} pairs differ in all")
-        last_pair[band] = min(seen[-1][0] // step, len(want) - 1)
+        last_pair[band] = compare_pairs(name.upper(), seen, pairs[band], step, problems)
 
     # Starts: from the table the host used, or as the commit carried them
     trace = read_trace("trace_track.txt")
