@@ -85,6 +85,7 @@ class Usage:
     def __init__(self):
         self.wall = 0.0
         self.cpu = 0.0
+        self.timed_out = False
 
 
 def run(cmd, cwd, log, timeout, usage=None, env=None):
@@ -119,6 +120,8 @@ def run(cmd, cwd, log, timeout, usage=None, env=None):
             usage.cpu += rusage.ru_utime + rusage.ru_stime
         if expired.is_set():
             out.write(f"timeout after {timeout} s\n")
+            if usage is not None:
+                usage.timed_out = True
             return 124
     return proc.returncode
 
@@ -243,25 +246,25 @@ class Task:
         self.usage = Usage()
 
 
-def read_times(path):
-    """CPU seconds of each build and test from an earlier run, if one left its record."""
-    times = {}
-    if path.exists():
-        for line in path.read_text().splitlines()[1:]:
-            fields = line.split("\t")
-            if len(fields) == 5:
-                times[(fields[0], fields[1])] = float(fields[3])
-    return times
-
-
-def write_times(path, tasks):
-    """Add this run's figures to the record, keeping those of tasks it did not run."""
+def time_rows(path):
+    """The rows of an earlier run's record, by kind and name, if one was left."""
     rows = {}
     if path.exists():
         for line in path.read_text().splitlines()[1:]:
             fields = line.split("\t")
             if len(fields) == 5:
                 rows[(fields[0], fields[1])] = line
+    return rows
+
+
+def read_times(path):
+    """CPU seconds of each build and test from an earlier run."""
+    return {key: float(line.split("\t")[3]) for key, line in time_rows(path).items()}
+
+
+def write_times(path, tasks):
+    """Add this run's figures to the record, keeping those of tasks it did not run."""
+    rows = time_rows(path)
     for task in tasks:
         rows[(task.kind, task.name)] = (f"{task.kind}\t{task.name}\t{task.usage.wall:.1f}\t"
                                         f"{task.usage.cpu:.1f}\t{task.cores}")
@@ -359,6 +362,8 @@ def main():
     def report_test(task, result):
         ok, reason = result
         name = task.name
+        if not ok and task.usage.timed_out:
+            reason = f"timed out, {reason}"
         tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
         print(f"{tag:10s} {name:40s} {task.usage.wall:7.1f} s {task.usage.cpu:7.1f} cpu s {reason}", flush=True)
         results.append((name, ok))

@@ -71,8 +71,8 @@ def run_mutant(row, build):
     if "build failed" in out or "generator failed" in out:
         return row["id"], "build-error", "the mutant does not build"
     failing = [l for l in out.splitlines() if l.startswith("FAIL")]
-    # A test stopped at its wall-clock limit exits 124 and proves nothing
-    caught = [l.split()[1] for l in failing if "exit 124" not in l]
+    # A test stopped at its wall-clock limit proves nothing
+    caught = [l.split()[1] for l in failing if "timed out" not in l]
     if proc.returncode != 0 and caught:
         return row["id"], "killed", ",".join(caught)
     if failing:
