@@ -320,6 +320,11 @@
 #define GNL_CH_LOOP_FD_RESET 0x420520u
 #define GNL_CH_LOOP_CTRL_RESET 0x158000u
 
+/* Reset loop configuration of an L5 channel */
+#define GNL_CH_LOOP_PLL_RESET_L5 0x25FD0E1Cu
+#define GNL_CH_LOOP_FD_RESET_L5 0x420520u
+#define GNL_CH_LOOP_CTRL_RESET_L5 0x158000u
+
 #define GNL_CH_CMD_COMMIT_CFG_BIT 0u
 #define GNL_CH_CMD_COMMIT_NCO_BIT 1u
 #define GNL_CH_CMD_START_BIT 2u
