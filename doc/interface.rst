@@ -526,10 +526,9 @@ Wait bound
 
 Because the windows count samples, they would never end if the samples
 stopped. An entry that waits for a confirmation or serves a penalty therefore
-also counts core milliseconds, the ticks of one free-running prescaler of
-CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of gnl_top
-that is passed to gnl_time and gnl_det so that tests and proofs can make it
-small). When the entry has seen window_ms + 2 of these ticks (window_ms being
+also counts core milliseconds, the ticks of one free-running prescaler in
+gnl_time of CORE_MS_CYCLES core cycles (491,040 in the product, a parameter of
+gnl_top so that tests and proofs can make it small). When the entry has seen window_ms + 2 of these ticks (window_ms being
 ``confirm_ms`` or ``penalty_ms``) without its sample-counted window ending,
 the job ends:
 
@@ -549,8 +548,15 @@ bound can fire. The bound cannot fire early either when tests run the samples
 faster than real time. A window end and the bound in the same cycle count as
 the window end, and a lock and the bound in the same cycle count as a lock.
 
-A capture is the other wait that needs samples, and gnl_det bounds it with a
-prescaler of its own of the same length. A capture step (waiting for the
+gnl_time hands the same ticks to gnl_det on ``o_core_tick``. The output is
+high for exactly one core cycle in every CORE_MS_CYCLES, and the first tick
+comes in the CORE_MS_CYCLES-th cycle after the core reset ends (with
+CORE_MS_CYCLES = 5, in cycles 4, 9, 14 and so on, counting the first cycle
+out of reset as 0). It is the tick that steps the wait counters above, and it
+comes straight from the prescaler's register.
+
+A capture is the other wait that needs samples, and gnl_det bounds it by
+counting these ticks. A capture step (waiting for the
 snapshot writer to be free, then for the capture to end) that sees 64 core
 milliseconds without the capture ending cuts the job off as a sample restart
 would, and the job ends in one ACQ_ABORT_TIMEOUT record with zero peaks and

@@ -39,6 +39,7 @@ module gnl_jobq_end_check
   localparam int unsigned STAY_WAIT = (MAX_MS + 1) * (TICK_GAP + 1) + 2;
 `endif
 
+  logic                 core_tick;
   logic                 full;
   logic [JOB_DEPTH-1:0] held;
   logic [JOB_W-1:0]     last;
@@ -67,6 +68,7 @@ module gnl_jobq_end_check
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ms_tick      (i_ms_tick),
+      .o_core_tick    (core_tick),
       .i_submit_valid (i_submit_valid),
       .i_submit_job   (i_submit_job),
       .o_full         (full),
@@ -187,6 +189,16 @@ module gnl_jobq_end_check
 `endif
   end
 
+`ifdef CORE_MS_BOUND
+  // Cycles since reset or since the last core tick
+  logic [2:0] tick_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || core_tick) tick_age <= '0;
+    else tick_age <= tick_age + 3'd1;
+  end
+`endif
+
   // Tagged entry, chosen once
   logic [JOB_W-1:0] tag;
 
@@ -291,6 +303,7 @@ module gnl_jobq_end_check
 `endif
 `ifdef CORE_MS_BOUND
       h_prescale : assert (u_jobq.prescale_r < CORE_MS);
+      a_core_tick : assert (core_tick == (tick_age == 3'(CORE_MS - 1)));
       if (tag_waiting && tag_state != tag_state_q)
         h_wait_start : assert (u_jobq.wait_r[tag[0]] == 17'(tag_window) + 17'd2);
       c_abort : cover (rec_tag && tag_state == 3'd6 && rec.status == ACQ_ABORT_TIMEOUT);

@@ -58,6 +58,7 @@ module gnl_time
     output logic                            o_m_axi_bready,
     output logic                            o_irq,
     output logic                            o_pps,
+    output logic                            o_core_tick,
     // Sample path
     input  logic                            i_smp_valid,
     input  logic            [     SC_W-1:0] i_sc,
@@ -329,6 +330,7 @@ module gnl_time
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ms_tick      (ms_tick),
+      .o_core_tick    (o_core_tick),
       .i_submit_valid (submit_valid),
       .i_submit_job   (submit_job),
       .o_full         (jobq_full),

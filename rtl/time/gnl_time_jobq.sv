@@ -17,6 +17,7 @@ module gnl_time_jobq
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_ms_tick,
+    output logic                        o_core_tick,
     // Submit
     input  logic                        i_submit_valid,
     input  job_t                        i_submit_job,
@@ -121,6 +122,7 @@ module gnl_time_jobq
   logic                  core_tick;
 
   assign core_tick = prescale_r == PRESCALE_W'(CORE_MS_CYCLES - 1);
+  assign o_core_tick = core_tick;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || core_tick) begin

@@ -58,6 +58,7 @@ module tb_time
   logic        m_bready;
   logic        irq;
   logic        pps;
+  logic        core_tick;
 
   logic                            smp_valid;
   logic [SC_W-1:0]                 sc;
@@ -168,6 +169,7 @@ module tb_time
     .o_m_axi_bready  (m_bready),
     .o_irq           (irq),
     .o_pps           (pps),
+    .o_core_tick     (core_tick),
     .i_smp_valid     (smp_valid),
     .i_sc            (sc),
     .i_smp_tmark     (smp_tmark),
@@ -250,6 +252,22 @@ module tb_time
       $error("check failed: %s", what);
     end
   endtask
+
+  // Core millisecond tick: one cycle in every CORE_MS, the first in the
+  // CORE_MS-th cycle after reset
+  longint core_count = 0;
+  int     core_ticks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_count <= 0;
+    end else begin
+      check(core_tick == ((core_count % CORE_MS) == CORE_MS - 1),
+            $sformatf("o_core_tick is %0b in cycle %0d after reset", core_tick, core_count));
+      if (core_tick) core_ticks++;
+      core_count <= core_count + 1;
+    end
+  end
 
   task automatic tick(input int n = 1);
     repeat (n) @(posedge clk);
