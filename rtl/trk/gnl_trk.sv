@@ -137,9 +137,20 @@ module gnl_trk
 
   // A pending write waits while its channel sits between issue and the
   // event stage, so a service never reads a flag that changes under it.
-  function automatic logic busy_channel(input logic [AW-1:0] ch);
-    return (iss_valid && iss_ch == ch) || (iss_valid_1_r && iss_ch_1_r == ch)
-           || (iss_valid_2_r && iss_ch_2_r == ch);
+  logic [2:0]         flight_valid;
+  logic [2:0][AW-1:0] flight_ch;
+
+  assign flight_valid = {iss_valid_2_r, iss_valid_1_r, iss_valid};
+  assign flight_ch    = {iss_ch_2_r, iss_ch_1_r, iss_ch};
+
+  function automatic logic busy_channel(input logic [AW-1:0] ch, input logic [2:0] valid,
+                                        input logic [2:0][AW-1:0] chs);
+    return (valid[0] && chs[0] == ch) || (valid[1] && chs[1] == ch) || (valid[2] && chs[2] == ch);
+  endfunction
+
+  // Channel numbers past NUM_CH read every flag as clear
+  function automatic logic flag_of(input logic [NUM_CH-1:0] flags, input logic [AW-1:0] ch);
+    return 32'(ch) < NUM_CH && flags[ch];
   endfunction
 
   // Commit ingress
@@ -157,8 +168,8 @@ module gnl_trk
   logic [CMT_W-1:0] cmt_rdata_bits;
 
   assign cmt_ch = AW'(cmt_r.ch);
-  assign cmt_write = cmt_state_r == ING_WRITE && !busy_channel(cmt_ch);
-  assign cmt_store = cmt_write && (cmt_r.kind == CMT_START || enabled_r[cmt_ch]);
+  assign cmt_write = cmt_state_r == ING_WRITE && !busy_channel(cmt_ch, flight_valid, flight_ch);
+  assign cmt_store = cmt_write && (cmt_r.kind == CMT_START || flag_of(enabled_r, cmt_ch));
   // A commit to an idle channel completes at once, because a start carries
   // everything. A disable there also drops a start still waiting for its pair.
   assign cmt_now = cmt_write && !cmt_store && !(ev_valid && ev_cmt_done);
@@ -226,6 +237,7 @@ module gnl_trk
   code_rate_t upd_recip;
   code_rate_t upd_code_rate_r;
   logic [AW-1:0] upd_ch;
+  logic [GEN_W-1:0] upd_gen;
   logic upd_write;
   logic upd_store;
   upd_word_t upd_wdata;
@@ -233,8 +245,9 @@ module gnl_trk
   logic [UPD_W-1:0] upd_rdata_bits;
 
   assign upd_ch    = upd_ch_r;
-  assign upd_write = upd_state_r == ING_WRITE && !busy_channel(upd_ch);
-  assign upd_store = upd_write && enabled_r[upd_ch] && upd_gen_r == gen_r[upd_ch];
+  assign upd_gen   = 32'(upd_ch) < NUM_CH ? gen_r[upd_ch] : '0;
+  assign upd_write = upd_state_r == ING_WRITE && !busy_channel(upd_ch, flight_valid, flight_ch);
+  assign upd_store = upd_write && flag_of(enabled_r, upd_ch) && upd_gen_r == upd_gen;
 
   gnl_trk_recip u_upd_recip (
       .i_clk   (i_clk),
@@ -291,6 +304,7 @@ module gnl_trk
   // Flags, generations and owed updates
   logic dump_drop_owed;
   logic [AW-1:0] dump_drop_ch;
+  logic [1:0] upd_owed;
   logic late_pulse;
 
   always_ff @(posedge i_clk) begin
@@ -343,7 +357,8 @@ module gnl_trk
   end
 
   // An update is late when a younger dump has already been closed
-  assign late_pulse = upd_store && owed_r[upd_ch] >= 2'd2;
+  assign upd_owed   = 32'(upd_ch) < NUM_CH ? owed_r[upd_ch] : '0;
+  assign late_pulse = upd_store && upd_owed >= 2'd2;
 
   // Commit completion
   always_ff @(posedge i_clk) begin
@@ -356,6 +371,10 @@ module gnl_trk
     o_cmt_done_gen <= (ev_valid && ev_cmt_done) ? ev_gen : cmt_r.gen;
   end
 
+  logic [GEN_W-1:0] iss_gen;
+
+  assign iss_gen = 32'(iss_ch) < NUM_CH ? gen_r[iss_ch] : '0;
+
   gnl_trk_dp #(
       .NUM_CH  (NUM_CH),
       .EN_MPMON(EN_MPMON)
@@ -366,10 +385,10 @@ module gnl_trk
       .i_iss_ch         (iss_ch),
       .i_iss_pass       (iss_pass),
       .i_iss_meas_last  (iss_meas_last),
-      .i_iss_enabled    (enabled_r[iss_ch]),
-      .i_iss_cmt_pend   (cmt_pend_r[iss_ch]),
-      .i_iss_upd_pend   (upd_pend_r[iss_ch]),
-      .i_iss_gen        (gen_r[iss_ch]),
+      .i_iss_enabled    (flag_of(enabled_r, iss_ch)),
+      .i_iss_cmt_pend   (flag_of(cmt_pend_r, iss_ch)),
+      .i_iss_upd_pend   (flag_of(upd_pend_r, iss_ch)),
+      .i_iss_gen        (iss_gen),
       .i_cmt_word       (cmt_rdata),
       .i_upd_word       (upd_rdata),
       .o_ev_valid       (ev_valid),

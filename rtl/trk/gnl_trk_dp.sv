@@ -547,14 +547,17 @@ module gnl_trk_dp
   end
 
   // S7: extended window and the chip factor of every tap
-  logic [5:0] ext_chip;
-  logic [5:0] ext_valid;
+  logic [7:0] ext_chip;
+  logic [7:0] ext_valid;
   factor_t [NUM_TAPS-1:0][NS-1:0] factor_7;
   logic [WIN_CHIPS-1:0] win_next;
   logic [WIN_CHIPS-1:0] win_valid_next;
 
+  // Entries 6 and 7 stay clear, so every 3-bit index stays in the window
   always_comb begin
     logic [2:0] first_new;
+    ext_chip[7:6] = '0;
+    ext_valid[7:6] = '0;
     first_new = 3'd4 - 3'(ctl_r[7].debt);
     for (int p = 0; p < 6; p++) begin
       if (p < WIN_CHIPS) begin
