@@ -30,7 +30,7 @@ acquisition load carries its own in ``i_load_code``.
    * - stages_a, stages_b
      - 4
      - Register lengths n, 1 to 14. A length of 0 removes that register from
-       the output.
+       the output, and so does 15, because the register has no stage 15.
    * - len_a
      - 14
      - Register A returns to init_a after every len_a chips.

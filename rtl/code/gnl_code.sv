@@ -45,6 +45,7 @@ module gnl_code
   // Request stage
   logic        [NUM_CH-1:0] started_r;
   logic                     cfg_bypass;
+  logic                     req_started;
   logic                     req_restart;
 
   logic                     s1_valid_r;
@@ -58,7 +59,8 @@ module gnl_code
   code_state_t              state_rdata;
 
   assign cfg_bypass  = i_ccfg_we && (i_ccfg_ch == i_chip_req.ch);
-  assign req_restart = i_chip_req.restart || !started_r[CH_AW'(i_chip_req.ch)];
+  assign req_started = 32'(CH_AW'(i_chip_req.ch)) < NUM_CH && started_r[CH_AW'(i_chip_req.ch)];
+  assign req_restart = i_chip_req.restart || !req_started;
 
   gnl_ram_1r1w #(
       .WIDTH(CFG_W),

@@ -25,12 +25,17 @@ package gnl_code_pkg;
     return state;
   endfunction
 
-  // Output stage of each register, before inversion
+  // Output stage of each register, before inversion. The registers are read
+  // zero-extended to 16 stages, so a length of 15 outputs 0 like a length of 0.
   function automatic logic code_out(code_state_t state, code_cfg_t cfg);
-    logic bit_a;
-    logic bit_b;
-    bit_a = (cfg.stages_a != 0) ? state.lfsr_a[cfg.stages_a-1] : 1'b0;
-    bit_b = (cfg.stages_b != 0) ? state.lfsr_b[cfg.stages_b-1] : 1'b0;
+    logic [15:0] reg_a;
+    logic [15:0] reg_b;
+    logic        bit_a;
+    logic        bit_b;
+    reg_a = 16'(state.lfsr_a);
+    reg_b = 16'(state.lfsr_b);
+    bit_a = (cfg.stages_a != 0) ? reg_a[cfg.stages_a-4'd1] : 1'b0;
+    bit_b = (cfg.stages_b != 0) ? reg_b[cfg.stages_b-4'd1] : 1'b0;
     return bit_a ^ bit_b;
   endfunction
 
