@@ -53,6 +53,7 @@ module gnl_time_jobq
 );
 
   localparam int unsigned WAIT_W = 17;
+  localparam int unsigned JOB_SLOTS = 1 << JOB_W;
   localparam int unsigned PRESCALE_W = (CORE_MS_CYCLES > 1) ? $clog2(CORE_MS_CYCLES) : 1;
 
   typedef enum logic [2:0] {
@@ -86,6 +87,23 @@ module gnl_time_jobq
   logic                                    issue_any;
   logic        [    JOB_W-1:0]             rr_r;
 
+  // Entries widened to every entry number for reads, so any index is in range
+  logic        [JOB_SLOTS-1:0]             queued_all;
+  logic        [JOB_SLOTS-1:0][       2:0] state_all;
+  job_t        [JOB_SLOTS-1:0]             job_all;
+  logic        [JOB_SLOTS-1:0][       3:0] attempt_all;
+  logic        [JOB_SLOTS-1:0]             force_all;
+  logic        [JOB_SLOTS-1:0]             timeout_all;
+  acq_result_t [JOB_SLOTS-1:0]             res_all;
+
+  assign queued_all  = JOB_SLOTS'(queued_vec);
+  assign state_all   = $bits(state_all)'(state_r);
+  assign job_all     = $bits(job_all)'(job_r);
+  assign attempt_all = $bits(attempt_all)'(attempt_r);
+  assign force_all   = $bits(force_all)'(force_r);
+  assign timeout_all = $bits(timeout_all)'(timeout_r);
+  assign res_all     = $bits(res_all)'(res_r);
+
   always_comb begin
     for (int e = 0; e < JOB_DEPTH; e++) begin
       free_vec[e] = (state_r[e] == S_FREE);
@@ -107,11 +125,11 @@ module gnl_time_jobq
     issue_pick = '0;
     issue_any  = 1'b0;
     for (int step = JOB_DEPTH; step >= 1; step--) begin
-      int e;
-      e = int'(rr_r) + step;
-      if (e >= JOB_DEPTH) e = e - JOB_DEPTH;
-      if (queued_vec[e]) begin
-        issue_pick = JOB_W'(e);
+      logic [JOB_W:0] slot;
+      slot = (JOB_W + 1)'(rr_r) + (JOB_W + 1)'(step);
+      if (slot >= (JOB_W + 1)'(JOB_DEPTH)) slot = slot - (JOB_W + 1)'(JOB_DEPTH);
+      if (queued_all[slot[JOB_W-1:0]]) begin
+        issue_pick = slot[JOB_W-1:0];
         issue_any  = 1'b1;
       end
     end
@@ -121,7 +139,7 @@ module gnl_time_jobq
   logic [PRESCALE_W-1:0] prescale_r;
   logic                  core_tick;
 
-  assign core_tick = prescale_r == PRESCALE_W'(CORE_MS_CYCLES - 1);
+  assign core_tick   = prescale_r == PRESCALE_W'(CORE_MS_CYCLES - 1);
   assign o_core_tick = core_tick;
 
   always_ff @(posedge i_clk) begin
@@ -144,7 +162,7 @@ module gnl_time_jobq
 
   assign o_full = (free_vec == '0);
   assign o_held = ~free_vec;
-  assign o_job_code = job_r[i_job_index].code;
+  assign o_job_code = job_all[i_job_index].code;
 
   // Issue register
   logic             issue_valid_r;
@@ -157,9 +175,9 @@ module gnl_time_jobq
   always_comb begin
     o_job = '0;
     o_job.index = issue_idx_r;
-    o_job.attempt = attempt_r[issue_idx_r];
-    o_job.force_capture = force_r[issue_idx_r];
-    o_job.job = job_r[issue_idx_r];
+    o_job.attempt = attempt_all[issue_idx_r];
+    o_job.force_capture = force_all[issue_idx_r];
+    o_job.job = job_all[issue_idx_r];
   end
 
   // Record output: a parked record goes first, else a final result passes through
@@ -174,14 +192,14 @@ module gnl_time_jobq
   always_comb begin
     if (any_final) begin
       o_rec_valid = 1'b1;
-      o_rec = res_r[final_idx];
-      o_rec_ho_en = job_r[final_idx].handoff_en;
-      o_rec_ho_ch = job_r[final_idx].handoff_ch;
+      o_rec = res_all[final_idx];
+      o_rec_ho_en = job_all[final_idx].handoff_en;
+      o_rec_ho_ch = job_all[final_idx].handoff_ch;
     end else begin
       o_rec_valid = res_final;
       o_rec = i_res;
-      o_rec_ho_en = job_r[i_res.job].handoff_en;
-      o_rec_ho_ch = job_r[i_res.job].handoff_ch;
+      o_rec_ho_en = job_all[i_res.job].handoff_en;
+      o_rec_ho_ch = job_all[i_res.job].handoff_ch;
     end
   end
 
@@ -196,11 +214,11 @@ module gnl_time_jobq
 
   logic [JOB_W-1:0] release_idx;
   assign release_idx = parked_fire ? final_idx : i_res.job;
-  assign o_release_valid = (parked_fire || direct_fire) && job_r[release_idx].handoff_en;
-  assign o_release_ch = job_r[release_idx].handoff_ch;
+  assign o_release_valid = (parked_fire || direct_fire) && job_all[release_idx].handoff_en;
+  assign o_release_ch = job_all[release_idx].handoff_ch;
 
   assign o_fa_valid = (fa_vec != '0);
-  assign o_fa_ch = job_r[fa_idx].handoff_ch;
+  assign o_fa_ch = job_all[fa_idx].handoff_ch;
 
   // Entry state
   always_ff @(posedge i_clk) begin
@@ -262,15 +280,15 @@ module gnl_time_jobq
       if (i_res_valid && o_res_ready && i_res.handoff) begin
         state_r[i_res.job] <= S_CONFIRM;
         res_r[i_res.job] <= i_res;
-        timer_r[i_res.job] <= job_r[i_res.job].confirm_ms;
-        wait_r[i_res.job] <= WAIT_W'(job_r[i_res.job].confirm_ms) + WAIT_W'(2);
+        timer_r[i_res.job] <= job_all[i_res.job].confirm_ms;
+        wait_r[i_res.job] <= WAIT_W'(job_all[i_res.job].confirm_ms) + WAIT_W'(2);
         timeout_r[i_res.job] <= 1'b0;
       end
 
       if (direct_fire) state_r[i_res.job] <= S_FREE;
       if (parked_fire) state_r[final_idx] <= S_FREE;
 
-      if (i_confirm_valid && state_r[i_confirm.job] == S_CONFIRM) begin
+      if (i_confirm_valid && state_all[i_confirm.job] == S_CONFIRM) begin
         if (i_confirm.locked) begin
           state_r[i_confirm.job] <= S_FINAL;
           res_r[i_confirm.job].status <= ACQ_ACQUIRED;
@@ -281,13 +299,13 @@ module gnl_time_jobq
       end
 
       if (o_fa_valid && i_fa_ready) begin
-        if (timeout_r[fa_idx]) begin
+        if (timeout_all[fa_idx]) begin
           state_r[fa_idx] <= S_FINAL;
           res_r[fa_idx].status <= ACQ_ABORT_TIMEOUT;
-        end else if (attempt_r[fa_idx] < job_r[fa_idx].attempts) begin
+        end else if (attempt_all[fa_idx] < job_all[fa_idx].attempts) begin
           state_r[fa_idx] <= S_PENALTY;
-          timer_r[fa_idx] <= job_r[fa_idx].penalty_ms;
-          wait_r[fa_idx]  <= WAIT_W'(job_r[fa_idx].penalty_ms) + WAIT_W'(2);
+          timer_r[fa_idx] <= job_all[fa_idx].penalty_ms;
+          wait_r[fa_idx]  <= WAIT_W'(job_all[fa_idx].penalty_ms) + WAIT_W'(2);
         end else begin
           state_r[fa_idx] <= S_FINAL;
           res_r[fa_idx].status <= ACQ_FALSE_ALARM;
@@ -299,7 +317,7 @@ module gnl_time_jobq
 `ifndef SYNTHESIS
   // Results and confirmations refer to entries in the matching state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_res_valid |-> state_r[i_res.job] == S_RUN);
+                   i_res_valid |-> state_all[i_res.job] == S_RUN);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_submit_valid |-> !o_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_job_valid && !i_job_ready |=> o_job_valid && $stable(

@@ -62,6 +62,7 @@ module gnl_time_rec
   localparam int unsigned MAX_BURSTS = 4;
   localparam int unsigned CORR_DEPTH = 4;
   localparam int unsigned PTR_W = RING_PTR_W;
+  localparam int unsigned RING_SLOTS = 4;
 
   // Record layouts
   function automatic rec_t format_acq(input acq_result_t res, input logic ho_en,
@@ -197,6 +198,11 @@ module gnl_time_rec
   assign total_inflight = inflight_r[0] + inflight_r[1] + inflight_r[2];
   assign src_valid = {cf_count_r != '0, i_meas_valid, i_acq_valid};
 
+  // Eligible sources widened to every ring number, so any index is in range
+  logic [RING_SLOTS-1:0] eligible_all;
+
+  assign eligible_all = RING_SLOTS'(src_eligible);
+
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       src_drop[r] = !accepting[r] || (full[r] && r != RING_ACQ);
@@ -204,11 +210,11 @@ module gnl_time_rec
     end
 
     grant = '0;
-    for (int step = 3; step >= 1; step--) begin
-      int r;
-      r = int'(rr_r) + step;
-      if (r >= 3) r = r - 3;
-      if (src_eligible[r]) grant = 3'(1 << r);
+    for (int step = NUM_RINGS; step >= 1; step--) begin
+      logic [2:0] slot;
+      slot = 3'(rr_r) + 3'(step);
+      if (slot >= 3'(NUM_RINGS)) slot = slot - 3'(NUM_RINGS);
+      if (eligible_all[slot[1:0]]) grant = 3'(1 << slot);
     end
   end
 
@@ -233,21 +239,36 @@ module gnl_time_rec
   end
 
   // Burst engine
-  logic        launch;
-  logic [ 1:0] launch_ring;
-  logic        aw_pend_r;
-  logic        w_active_r;
-  logic [ 2:0] beat_r;
-  rec_t        data_r;
-  logic [31:0] awaddr_r;
+  logic             launch;
+  logic [      1:0] launch_ring;
+  logic             aw_pend_r;
+  logic             w_active_r;
+  logic [      2:0] beat_r;
+  rec_t             data_r;
+  logic [     31:0] awaddr_r;
 
+  logic [     31:6] launch_base;
+  logic [PTR_W-1:0] launch_alloc;
+  logic             launch_drop;
+
+  // The granted ring's fields, picked with constant indices
   always_comb begin
-    launch_ring = 2'd0;
-    for (int r = 0; r < NUM_RINGS; r++) if (grant[r]) launch_ring = 2'(r);
+    launch_ring  = 2'd0;
+    launch_base  = '0;
+    launch_alloc = '0;
+    launch_drop  = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (grant[r]) begin
+        launch_ring  = 2'(r);
+        launch_base  = base_r[r][31:6];
+        launch_alloc = alloc_r[r];
+        launch_drop  = src_drop[r];
+      end
+    end
   end
 
   assign engine_free = !aw_pend_r && !w_active_r && (32'(total_inflight) < MAX_BURSTS);
-  assign launch = (grant != '0) && !src_drop[launch_ring];
+  assign launch = (grant != '0) && !launch_drop;
 
   rec_t launch_data;
   always_comb begin
@@ -271,7 +292,7 @@ module gnl_time_rec
         w_active_r <= 1'b1;
         beat_r <= '0;
         data_r <= launch_data;
-        awaddr_r <= {base_r[launch_ring][31:6], 6'd0} + {10'd0, alloc_r[launch_ring], 6'd0};
+        awaddr_r <= {launch_base, 6'd0} + {10'd0, launch_alloc, 6'd0};
       end else begin
         if (aw_pend_r && i_awready) aw_pend_r <= 1'b0;
         if (w_active_r && i_wready) begin
@@ -325,42 +346,45 @@ module gnl_time_rec
     rdata = '0;
     err = reg_bad;
     refuse = '0;
-    if (!reg_bad) begin
-      unique case (reg_off)
-        RING_ADDR[4:0]: begin
-          rdata = {base_r[reg_ring][31:6], 6'd0};
-          if (i_bus_write && enable_r[reg_ring]) refuse[RF_RING_CFG] = 1'b1;
-        end
-        RING_SIZE[4:0]: begin
-          rdata = 32'(log2_r[reg_ring]);
-          if (i_bus_write && (enable_r[reg_ring] || i_bus_wdata < RING_LOG2_MIN
-                              || i_bus_wdata > RING_LOG2_MAX)) begin
-            refuse[RF_RING_CFG] = 1'b1;
+    // Ring registers are picked with constant indices, so no read passes the end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (!reg_bad && 32'(reg_ring) == r) begin
+        unique case (reg_off)
+          RING_ADDR[4:0]: begin
+            rdata = {base_r[r][31:6], 6'd0};
+            if (i_bus_write && enable_r[r]) refuse[RF_RING_CFG] = 1'b1;
           end
-        end
-        RING_WP[4:0]: begin
-          rdata = 32'(wp_r[reg_ring]);
-          err   = i_bus_write;
-        end
-        RING_RP[4:0]: rdata = 32'(rp_r[reg_ring]);
-        RING_CTRL[4:0]: rdata = 32'(enable_r[reg_ring]);
-        RING_STATUS[4:0]: begin
-          rdata[RING_STATUS_STOPPED_BIT] = stopped_r[reg_ring];
-          rdata[RING_STATUS_FULL_BIT] = full[reg_ring];
-          rdata[RING_STATUS_REARM_BIT] = arm_pend_r[reg_ring];
-          rdata[RING_STATUS_INFLIGHT_LSB+:3] = inflight_r[reg_ring];
-          err = i_bus_write;
-        end
-        RING_DROPS[4:0]: begin
-          rdata = drops_r[reg_ring];
-          err   = i_bus_write;
-        end
-        RING_ERRORS[4:0]: begin
-          rdata = errors_r[reg_ring];
-          err   = i_bus_write;
-        end
-        default: err = 1'b1;
-      endcase
+          RING_SIZE[4:0]: begin
+            rdata = 32'(log2_r[r]);
+            if (i_bus_write && (enable_r[r] || i_bus_wdata < RING_LOG2_MIN
+                                || i_bus_wdata > RING_LOG2_MAX)) begin
+              refuse[RF_RING_CFG] = 1'b1;
+            end
+          end
+          RING_WP[4:0]: begin
+            rdata = 32'(wp_r[r]);
+            err   = i_bus_write;
+          end
+          RING_RP[4:0]: rdata = 32'(rp_r[r]);
+          RING_CTRL[4:0]: rdata = 32'(enable_r[r]);
+          RING_STATUS[4:0]: begin
+            rdata[RING_STATUS_STOPPED_BIT] = stopped_r[r];
+            rdata[RING_STATUS_FULL_BIT] = full[r];
+            rdata[RING_STATUS_REARM_BIT] = arm_pend_r[r];
+            rdata[RING_STATUS_INFLIGHT_LSB+:3] = inflight_r[r];
+            err = i_bus_write;
+          end
+          RING_DROPS[4:0]: begin
+            rdata = drops_r[r];
+            err   = i_bus_write;
+          end
+          RING_ERRORS[4:0]: begin
+            rdata = errors_r[r];
+            err   = i_bus_write;
+          end
+          default: err = 1'b1;
+        endcase
+      end
     end
     if (refuse != '0) err = 1'b1;
   end
@@ -411,7 +435,6 @@ module gnl_time_rec
       if (grant != '0) rr_r <= launch_ring;
 
       if (launch) begin
-        alloc_r[launch_ring] <= (alloc_r[launch_ring] + 1'b1) & mask[launch_ring];
         bq_r[bq_wr_r] <= launch_ring;
         bq_wr_r <= bq_wr_r + 2'd1;
       end
@@ -425,6 +448,7 @@ module gnl_time_rec
         inc = launch && (32'(launch_ring) == r);
         dec = b_fire && (32'(b_ring) == r);
         inflight_r[r] <= inflight_r[r] + 3'(inc) - 3'(dec);
+        if (inc) alloc_r[r] <= (alloc_r[r] + 1'b1) & mask[r];
 
         if (grant[r] && src_drop[r]) drop_inc = drop_inc + 2'd1;
         if (r == RING_CORR && corr_overflow) drop_inc = drop_inc + 2'd1;
@@ -465,23 +489,25 @@ module gnl_time_rec
         end
       end
 
-      if (wr_ok) begin
-        unique case (reg_off)
-          RING_ADDR[4:0]: base_r[reg_ring] <= i_bus_wdata;
-          RING_SIZE[4:0]: log2_r[reg_ring] <= i_bus_wdata[4:0];
-          RING_RP[4:0]: rp_r[reg_ring] <= i_bus_wdata[PTR_W-1:0] & mask[reg_ring];
-          RING_CTRL[4:0]: begin
-            enable_r[reg_ring] <= i_bus_wdata[RING_CTRL_ENABLE_BIT];
-            if (i_bus_wdata[RING_CTRL_ENABLE_BIT] && !enable_r[reg_ring]) begin
-              arm_pend_r[reg_ring]  <= 1'b1;
-              arm_reset_r[reg_ring] <= 1'b1;
-            end else if (i_bus_wdata[RING_CTRL_REARM_BIT] && i_bus_wdata[RING_CTRL_ENABLE_BIT]) begin
-              arm_pend_r[reg_ring]  <= 1'b1;
-              arm_reset_r[reg_ring] <= 1'b0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (wr_ok && 32'(reg_ring) == r) begin
+          unique case (reg_off)
+            RING_ADDR[4:0]: base_r[r] <= i_bus_wdata;
+            RING_SIZE[4:0]: log2_r[r] <= i_bus_wdata[4:0];
+            RING_RP[4:0]: rp_r[r] <= i_bus_wdata[PTR_W-1:0] & mask[r];
+            RING_CTRL[4:0]: begin
+              enable_r[r] <= i_bus_wdata[RING_CTRL_ENABLE_BIT];
+              if (i_bus_wdata[RING_CTRL_ENABLE_BIT] && !enable_r[r]) begin
+                arm_pend_r[r]  <= 1'b1;
+                arm_reset_r[r] <= 1'b1;
+              end else if (i_bus_wdata[RING_CTRL_REARM_BIT] && i_bus_wdata[RING_CTRL_ENABLE_BIT]) begin
+                arm_pend_r[r]  <= 1'b1;
+                arm_reset_r[r] <= 1'b0;
+              end
             end
-          end
-          default: ;
-        endcase
+            default: ;
+          endcase
+        end
       end
     end
   end
