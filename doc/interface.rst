@@ -343,9 +343,9 @@ Offset  Name                Type  Reset       Fields
 0x14    CH_CODE_INIT        RW    0           [13:0] init_a, [29:16] init_b
 0x18    CH_CODE_LEN         RW    0x03FF0000  [13:0] len_a, [29:16] code_len
 0x1C    CH_CODE_CTRL        RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [27:16] mem_base
-0x20    CH_LOOP_PLL         RW    0x25FD0E1C  [15:0] pll_k1, [31:16] pll_k2
-0x24    CH_LOOP_FD          RW    0x00420520  [15:0] fll_k1, [31:16] dll_k1
-0x28    CH_LOOP_CTRL        RW    0x00158000  [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
+0x20    CH_LOOP_PLL         RW    by band     [15:0] pll_k1, [31:16] pll_k2
+0x24    CH_LOOP_FD          RW    by band     [15:0] fll_k1, [31:16] dll_k1
+0x28    CH_LOOP_CTRL        RW    by band     [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
 0x2C    CH_CARR_RATE        RW    0           nco_set_t.carr_rate
 0x30    CH_CODE_RATE        RW    0           nco_set_t.code_rate
 0x34    CH_CARR_PHASE       RW    0           nco_set_t.carr_phase
@@ -368,8 +368,23 @@ Offset  Name                Type  Reset       Fields
 
 
 The shadow words are not reset by the register reset itself. After a core
-reset an internal sweep writes the reset values above into every channel. A
-tap offset is a 10-bit two's complement number of 1/256 chip, added to the
+reset an internal sweep writes the reset values above into every channel. The
+three loop words take the gains of the channel's band, the L1 set in channels
+0 to NUM_L1_CH - 1 and the L5 set in channels NUM_L1_CH and up:
+
+============  ==========  ==========
+Register      L1 reset    L5 reset
+============  ==========  ==========
+CH_LOOP_PLL   0x25FD0E1C  0x25FD0E1C
+CH_LOOP_FD    0x00420520  0x00420520
+CH_LOOP_CTRL  0x00158000  0x00158000
+============  ==========  ==========
+
+A channel that the host starts, or that a hand-off or a seed starts, without
+any write to its loop words therefore runs with its own band's gains (see
+Starts from the loop engine). In this release the two sets are equal.
+
+A tap offset is a 10-bit two's complement number of 1/256 chip, added to the
 prompt code phase. A positive offset reads the code ahead of prompt, so the
 early tap has a positive offset and the late tap a negative one. For example,
 0x080 is +128 and puts tap 2 half a chip early, while 0x380 is -128 and puts
@@ -406,6 +421,12 @@ DISABLE     CMT_DISABLE     Nothing. gnl_trk clears the channel's pending loop u
 CANCEL      CMT_DISABLE     As DISABLE, and accepted while a commit is pending, which it
                             replaces.
 ==========  ==============  =========================================================================
+
+A COMMIT_CFG writes the code setup when the channel is disabled in the cycle
+before the write, as gnl_trk reports it on ``i_ch_enabled``. The bit changes
+only when gnl_trk applies a start or a disable, and a COMMIT_CFG is refused
+while any commit of the channel is pending, so the bit is the channel's state
+for the whole time the command is handled.
 
 A configuration or NCO commit applies at the channel's next code epoch. A
 start applies at the pair that begins at ``start_sc`` (the first pair that
@@ -459,7 +480,10 @@ Starts from the loop engine
 gnl_loop requests starts for acquisition hand-offs and L1-to-L5 seeds
 (``start_req_t``). They pass through the same path as a host START, with a
 generation bump, the channel's own tap offsets, loop configuration and record
-options from its shadow, and ``nco`` and ``start_sc`` from the request. The
+options from its shadow, and ``nco`` and ``start_sc`` from the request. A
+hand-off start therefore sends the L1 channel's loop words and a seeded start
+the L5 channel's, each at its band's reset values unless the host has written
+others. The
 code setup comes from the job's descriptor for an L1 hand-off and from the
 shadow for an L5 channel. A start for a channel with a pending commit waits
 (``o_start_ready`` low) until the commit is done. A start is accepted and
@@ -828,15 +852,18 @@ the design.
 ===============  ==========================================================================
 Test             What it shows
 ===============  ==========================================================================
-time_regs        Reset values, build registers, unmapped and read-only accesses, partial
-                 strobes, W1C status with the interrupt, the SC latch, the code memory
-                 window, and that include/gnl_regs.h matches the package
+time_regs        Reset values (the loop words of both bands), build registers, unmapped
+                 and read-only accesses, partial strobes, W1C status with the interrupt,
+                 the SC latch, the code memory window, and that include/gnl_regs.h
+                 matches the package
 time_same_cycle  A read and a write of one register in the same cycle, in both orders,
                  on a local register and on a channel shadow word
 time_refusals    Every REFUSE cause, each on its own, and two causes at once (VMS with V
                  of 21 and 31, V of 20 accepted, and V ignored for a capture job)
 time_commit      Configuration, NCO and start commits with what goes to gnl_trk, gnl_code
-                 and gnl_loop, the pending flag, cancel, and a stale L5 loop start
+                 and gnl_loop, the pending flag, cancel, a stale L5 loop start, and the
+                 loop words sent by an L5 loop start and an L1 host start at reset
+                 values
 time_queue_full  QUEUE_FULL with every entry held, and an entry freed by its record
 time_ring_error  An error response stops the ring, the record behind it and a later one
                  are dropped and counted, their jobs end, and re-arm rewrites the slot
@@ -866,6 +893,11 @@ time_wait_bound  Built with CORE_MS_CYCLES = 70,000. With the samples stopped, a
                  with none. With samples running a window ends first. A window end and
                  a lock each meet the bound in the same cycle and win
 ===============  ==========================================================================
+
+Every test also checks ``o_core_tick`` in every cycle against a count of the
+cycles since reset, and time_wait_bound sees it tick many times. Because the L1
+and L5 loop reset values are equal in this release, time_regs and time_commit
+cannot yet tell a channel given the wrong band's set.
 
 gnl_time sees a sample reset only through ``i_fe_evt.sample_restart``. These
 tests do not drive it, so the clearing of ``TIMEBASE.VALID`` by a sample

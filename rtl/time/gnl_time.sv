@@ -361,6 +361,22 @@ module gnl_time
       .i_rec_ready    (arec_ready)
   );
 
+  // Start input stage. A start is looked at from its second cycle on, through
+  // a registered copy, so neither o_start_ready nor the start checks depend on
+  // a port in their own cycle. gnl_loop holds the request stable until taken.
+  logic       start_seen_r;
+  start_req_t start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= 1'b0;
+      start_r <= '0;
+    end else begin
+      start_seen_r <= i_start_valid && !o_start_ready;
+      start_r <= i_start;
+    end
+  end
+
   // Channel programming
   logic evt_cmt_done;
 
@@ -414,8 +430,8 @@ module gnl_time
       .o_seed_valid    (o_seed_valid),
       .o_seed          (o_seed),
       .i_seed_ready    (i_seed_ready),
-      .i_start_valid   (i_start_valid),
-      .i_start         (i_start),
+      .i_start_valid   (start_seen_r),
+      .i_start         (start_r),
       .o_start_ready   (o_start_ready),
       .o_stat_req      (o_stat_req),
       .o_stat_ch       (o_stat_ch),
@@ -509,6 +525,14 @@ module gnl_time
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_seen_r |-> i_res_valid && res_r == i_res);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_ready |-> i_res_valid);
+
+  // Likewise the start request, because ready is built from its registered copy
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_valid && !o_start_ready |=> i_start_valid && $stable(
+      i_start
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_seen_r |-> i_start_valid && start_r == i_start);
 `endif
 
 endmodule

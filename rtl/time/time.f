@@ -1,5 +1,6 @@
 gnl_time_regs.sv
 gnl_time_base.sv
+gnl_time_shadow.sv
 gnl_time_chan.sv
 gnl_time_jobq.sv
 gnl_time_rec.sv

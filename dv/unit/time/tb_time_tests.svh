@@ -34,6 +34,14 @@ task automatic test_regs();
   rd_check(ch_reg(2, CH_CARR_RATE), 0, "CH_CARR_RATE reset");
   rd_check(ch_reg(1, CH_STATE), 0, "CH_STATE reset");
 
+  // Loop gains by band. The L5 set is the loop specification's, named in the register package.
+  rd_check(ch_reg(0, CH_LOOP_PLL), 32'h25FD_0E1C, "CH_LOOP_PLL reset, L1");
+  rd_check(ch_reg(NUM_L1_CH - 1, CH_LOOP_FD), 32'h0042_0520, "CH_LOOP_FD reset, L1");
+  rd_check(ch_reg(2, CH_LOOP_CTRL), 32'h0015_8000, "CH_LOOP_CTRL reset, L1");
+  rd_check(ch_reg(NUM_L1_CH, CH_LOOP_PLL), CH_LOOP_PLL_RESET_L5, "CH_LOOP_PLL reset, L5");
+  rd_check(ch_reg(NUM_CH - 1, CH_LOOP_FD), CH_LOOP_FD_RESET_L5, "CH_LOOP_FD reset, L5");
+  rd_check(ch_reg(NUM_L1_CH, CH_LOOP_CTRL), CH_LOOP_CTRL_RESET_L5, "CH_LOOP_CTRL reset, L5");
+
   // Plain read and write, with the field reaching the unit
   wr(REG_FE_BASE + REG_FE_STRIDE + FE_CFG0, 32'hA5_01_7_3_2_1);
   rd_check(REG_FE_BASE + REG_FE_STRIDE + FE_CFG0, 32'hA501_7321, "FE_CFG0 L5");
@@ -432,8 +440,32 @@ task automatic test_commit();
     tick(60);
     check(cmt_log.size() == count_before + 1 && cmt_log[$].kind == CMT_START && cmt_log[$].ch == 4
           && cmt_log[$].gen == 4'd1 && cmt_log[$].start_sc == 64'd123456, "L5 start passed");
+    check(lcfg_ch == 4 && lcfg == loop_words(CH_LOOP_PLL_RESET_L5, CH_LOOP_FD_RESET_L5,
+                                              CH_LOOP_CTRL_RESET_L5), "L5 loop start at L5 reset gains");
   end
+
+  // A host start of an L1 channel at its reset values carries the L1 gains
+  lcfg_before = lcfg_count;
+  start_channel(2);
+  check(lcfg_count == lcfg_before + 1 && lcfg_ch == 2
+        && lcfg == loop_words(32'h25FD_0E1C, 32'h0042_0520, 32'h0015_8000),
+        "L1 start at L1 reset gains");
 endtask
+
+// Loop configuration from the three loop words of the register table
+function automatic loop_cfg_t loop_words(input logic [31:0] pll, input logic [31:0] fd,
+                                         input logic [31:0] ctrl);
+  loop_cfg_t cfg;
+  cfg = '0;
+  cfg.pll_k1 = pll[15:0];
+  cfg.pll_k2 = pll[31:16];
+  cfg.fll_k1 = fd[15:0];
+  cfg.dll_k1 = fd[31:16];
+  cfg.lock_thresh = ctrl[15:0];
+  cfg.alpha_log2 = ctrl[19:16];
+  cfg.fll_en = ctrl[20];
+  return cfg;
+endfunction
 
 task automatic test_queue_full();
   logic [31:0] value;
