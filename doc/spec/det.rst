@@ -14,6 +14,17 @@ crossing probability for one cell, exp(-R^2 / 2 sigma^2) in its section
 3.2.2 (Conventional correlator detector with frequency offset), is for the
 amplitude. On our power cells it reads exp(-R / 2 sigma^2) at NC = 1.
 
+The unit has five parts. gnl_det itself sequences the job (captures, code
+load, search, tests, re-dwells and aborts) and holds every state transition.
+gnl_det_pass forms the search and test passes and counts them as they are
+issued, read, accumulated and evaluated. gnl_det_eval computes each pass's
+floor and threshold and keeps the peak list. gnl_det_ver picks the peaks to
+verify, counts their tests, decides B of A and puts the record's peaks in
+order. gnl_det_drift does the drift correction. The sequencer tells
+gnl_det_pass and gnl_det_ver which step is running by one-cycle strobes, and
+they answer with flags that the sequencer tests in the same cycle, so
+no step takes a cycle more than it would in one module.
+
 Jobs
 ----
 
@@ -114,7 +125,8 @@ For each pass the floor sum S and lane count n from gnl_dfft give
 
 which is the mean cell of the unmasked lanes through a constant table, never a
 divide. The table has NUM_LANES + 1 entries and is built when the design is
-elaborated. The threshold is
+elaborated. A lane count above NUM_LANES, which gnl_dfft never sends, reads
+RECIP = 0. The threshold is
 
   R = min((alpha x floor) >> 12, 2^32 - 1)
 
@@ -304,10 +316,14 @@ stop without a sample reset, gnl_dec never pulses ``i_cap_done`` or
 count core milliseconds through every capture step, which is the time a job
 spends in ST_CAP_WAIT (waiting for ``i_cap_busy`` low and for gnl_acq to
 finish with the snapshot) and then in ST_CAP_RUN (waiting for the done or
-abort). A core millisecond is a tick of gnl_det's own free-running prescaler
-of CORE_MS_CYCLES core cycles. The parameter is 491,040 in the product and
-comes down from gnl_top, which gives gnl_time the same value, so tests can
-make both small. The count starts at zero in every capture step.
+abort). A core millisecond is a one-cycle pulse on ``i_core_tick``. In
+gnl_top the pulse is gnl_time's ``o_core_tick``, which the job queue's
+prescaler raises once every CORE_MS_CYCLES core cycles, counted from reset
+release, so the capture bound and the job queue's waits count the same
+milliseconds. CORE_MS_CYCLES is 491,040 in the product and a gnl_top
+parameter, so tests can make it small. Unit testbenches of gnl_det make the
+pulse with a prescaler of their own. The count starts at zero in every
+capture step.
 
 When a step has seen CAP_WAIT_MS = 64 ticks without a done or abort, we end
 the job as for a capture abort. ``o_acq_abort`` is pulsed, the evaluation
@@ -361,10 +377,20 @@ every later job that needs a capture.
 Ports added to the plan
 -----------------------
 
-``i_fl_valid``, ``i_fl_sum`` and ``i_fl_lanes`` carry the floor sum from
-gnl_dfft. They are needed because the floor of a pass must be known before
-its cells reach the comparison, and the evaluation stream itself only ends
-after the last cell.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Source
+     - Use
+   * - ``i_fl_valid``, ``i_fl_sum``, ``i_fl_lanes``
+     - gnl_dfft
+     - The floor sum of a pass. The floor must be known before the pass's
+       cells reach the comparison, and the evaluation stream itself only ends
+       after the last cell.
+   * - ``i_core_tick``
+     - gnl_time (``o_core_tick``)
+     - The core millisecond of the capture wait bound.
 
 Throughput
 ----------
@@ -416,7 +442,7 @@ Verification
        job must end in one ACQ_ABORT_RESTART record with zero peaks and
        counts, and the next job's record must match the model.
    * - det_model_timeout
-     - The same bench with two passes held, built with CORE_MS_CYCLES = 100,
+     - The same bench with two passes held, its tick made every 100 cycles,
        so the bound is 6,400 cycles and a normal capture step here takes up
        to about 3,000. The stand-in leaves one capture busy with no end in
        each of four jobs:

@@ -9,6 +9,7 @@ module tb_stats_acq #(
   localparam int unsigned SNAP_WORDS = 1279;
   localparam int unsigned JOB_TIMEOUT = 4_000_000;
   localparam int unsigned SC_PER_CAPTURE = 40920 * 1000;
+  localparam int unsigned CORE_MS = gnl_pkg::CORE_MS_CYCLES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -145,12 +146,24 @@ module tb_stats_acq #(
   handoff_t               ho;
   logic                   det_busy;
 
+  // Core millisecond tick, made here as gnl_time makes it in gnl_top
+  int unsigned            tick_count = 0;
+  logic                   core_tick;
+
+  assign core_tick = tick_count == CORE_MS - 1;
+
+  always @(posedge clk) begin
+    if (!rst_n || core_tick) tick_count <= 0;
+    else tick_count <= tick_count + 1;
+  end
+
   gnl_det #(
       .NUM_LANES (NUM_LANES),
       .CODE_CHIPS(CODE_CHIPS)
   ) u_det (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_core_tick (core_tick),
       .i_job_valid (job_valid),
       .i_job       (job),
       .o_job_ready (job_ready),

@@ -119,7 +119,7 @@ module gnl_det_eval
 
   always_ff @(posedge i_clk) begin
     mean_in_r <= {1'b0, i_fl_sum[NC_SUM_W-1:6]};
-    recip_r   <= {1'b0, RECIP[i_fl_lanes]};
+    recip_r   <= {1'b0, (32'(i_fl_lanes) <= NUM_LANES) ? RECIP[i_fl_lanes] : RECIP_W'(0)};
   end
 
   gnl_det_mul #(

@@ -366,14 +366,15 @@ module gnl_top
   handoff_t    ho;
   logic        ho_ready;
   logic        det_busy;
+  logic        core_tick;
 
   gnl_det #(
-    .NUM_LANES     (NUM_LANES),
-    .CODE_CHIPS    (CODE_CHIPS),
-    .CORE_MS_CYCLES(CORE_MS_CYCLES)
+    .NUM_LANES (NUM_LANES),
+    .CODE_CHIPS(CODE_CHIPS)
   ) u_det (
     .i_clk       (i_core_clk),
     .i_rst_n     (core_rst_n),
+    .i_core_tick (core_tick),
     .i_job_valid (job_valid),
     .i_job       (job),
     .o_job_ready (job_ready),
@@ -593,6 +594,7 @@ module gnl_top
     .o_m_axi_bready  (o_m_axi_bready),
     .o_irq           (o_irq),
     .o_pps           (o_pps),
+    .o_core_tick     (core_tick),
     .i_smp_valid     (fe_valid),
     .i_sc            (sc),
     .i_smp_tmark     (fe_tmark),

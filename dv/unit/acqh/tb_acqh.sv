@@ -10,6 +10,7 @@ module tb_acqh #(
   localparam int unsigned NUM_FIELDS = 19;
   localparam int unsigned NUM_SNAPS  = 5;
   localparam int unsigned TARGET     = 390000;
+  localparam int unsigned CORE_MS    = gnl_pkg::CORE_MS_CYCLES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -146,12 +147,24 @@ module tb_acqh #(
   logic            ho_ready = 1'b0;
   logic            busy;
 
+  // Core millisecond tick, made here as gnl_time makes it in gnl_top
+  int unsigned tick_count = 0;
+  logic        core_tick;
+
+  assign core_tick = tick_count == CORE_MS - 1;
+
+  always @(posedge clk) begin
+    if (!rst_n || core_tick) tick_count <= 0;
+    else tick_count <= tick_count + 1;
+  end
+
   gnl_det #(
     .NUM_LANES (NUM_LANES),
     .CODE_CHIPS(CODE_CHIPS)
   ) u_det (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
+    .i_core_tick (core_tick),
     .i_job_valid (job_valid),
     .i_job       (job_issue),
     .o_job_ready (job_ready),

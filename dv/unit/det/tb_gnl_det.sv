@@ -86,13 +86,24 @@ module tb_gnl_det #(
     .o_idle        (dfft_idle)
   );
 
+  // Core millisecond tick, made here as gnl_time makes it in gnl_top
+  int unsigned tick_count = 0;
+  logic        core_tick;
+
+  assign core_tick = tick_count == CORE_MS - 1;
+
+  always @(posedge clk) begin
+    if (!rst_n || core_tick) tick_count <= 0;
+    else tick_count <= tick_count + 1;
+  end
+
   gnl_det #(
-    .NUM_LANES     (NUM_LANES),
-    .CODE_CHIPS    (CODE_CHIPS),
-    .CORE_MS_CYCLES(CORE_MS)
+    .NUM_LANES (NUM_LANES),
+    .CODE_CHIPS(CODE_CHIPS)
   ) u_det (
     .i_clk       (clk),
     .i_rst_n     (rst_n),
+    .i_core_tick (core_tick),
     .i_job_valid (job_valid),
     .i_job       (job_issue),
     .o_job_ready (job_ready),
