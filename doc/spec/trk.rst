@@ -153,7 +153,9 @@ Every service requests ``fetch = min(2, debt + adv)``. The returned chips are
 placed into an extended window of six positions E[0..5] (chips c-1 to c+4).
 E[0..3] come from w, E[4..5] start invalid, and the first ``fetch`` returned
 chips go to positions 4-debt and 5-debt, marked valid. After the pair the
-window is E[adv..adv+3] and debt becomes ``debt + adv - fetch``. A start
+window is E[adv..adv+3] and debt becomes ``debt + adv - fetch``. The
+datapath indexes E with 3-bit positions, so it also holds E[6] and E[7] as
+invalid zero chips, and a position past E[5] reads an invalid chip. A start
 requests with restart set and finds w all invalid, so the start pair only
 sees chips 0 and 1, and the window fills within a few pairs. Only the first,
 partial dump is affected.
