@@ -343,9 +343,9 @@ Offset  Name                Type  Reset       Fields
 0x14    CH_CODE_INIT        RW    0           [13:0] init_a, [29:16] init_b
 0x18    CH_CODE_LEN         RW    0x03FF0000  [13:0] len_a, [29:16] code_len
 0x1C    CH_CODE_CTRL        RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [27:16] mem_base
-0x20    CH_LOOP_PLL         RW    by band     [15:0] pll_k1, [31:16] pll_k2
-0x24    CH_LOOP_FD          RW    by band     [15:0] fll_k1, [31:16] dll_k1
-0x28    CH_LOOP_CTRL        RW    by band     [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
+0x20    CH_LOOP_PLL         RW    0x25FD0E1C  [15:0] pll_k1, [31:16] pll_k2
+0x24    CH_LOOP_FD          RW    0x00420520  [15:0] fll_k1, [31:16] dll_k1
+0x28    CH_LOOP_CTRL        RW    0x00158000  [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
 0x2C    CH_CARR_RATE        RW    0           nco_set_t.carr_rate
 0x30    CH_CODE_RATE        RW    0           nco_set_t.code_rate
 0x34    CH_CARR_PHASE       RW    0           nco_set_t.carr_phase
@@ -368,9 +368,10 @@ Offset  Name                Type  Reset       Fields
 
 
 The shadow words are not reset by the register reset itself. After a core
-reset an internal sweep writes the reset values above into every channel. The
-three loop words take the gains of the channel's band, the L1 set in channels
-0 to NUM_L1_CH - 1 and the L5 set in channels NUM_L1_CH and up:
+reset an internal sweep writes the reset values above into every channel. For
+the three loop words the table above gives the L1 gains. They reset to the
+gains of the channel's band, the L1 set in channels 0 to NUM_L1_CH - 1 and the
+L5 set in channels NUM_L1_CH and up:
 
 ============  ==========  ==========
 Register      L1 reset    L5 reset
