@@ -58,6 +58,7 @@ module gnl_time
     output logic                            o_m_axi_bready,
     output logic                            o_irq,
     output logic                            o_pps,
+    output logic                            o_core_tick,
     // Sample path
     input  logic                            i_smp_valid,
     input  logic            [     SC_W-1:0] i_sc,
@@ -329,6 +330,7 @@ module gnl_time
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ms_tick      (ms_tick),
+      .o_core_tick    (o_core_tick),
       .i_submit_valid (submit_valid),
       .i_submit_job   (submit_job),
       .o_full         (jobq_full),
@@ -358,6 +360,22 @@ module gnl_time
       .o_rec_ho_ch    (arec_ho_ch),
       .i_rec_ready    (arec_ready)
   );
+
+  // Start input stage. A start is looked at from its second cycle on, through
+  // a registered copy, so neither o_start_ready nor the start checks depend on
+  // a port in their own cycle. gnl_loop holds the request stable until taken.
+  logic       start_seen_r;
+  start_req_t start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= 1'b0;
+      start_r <= '0;
+    end else begin
+      start_seen_r <= i_start_valid && !o_start_ready;
+      start_r <= i_start;
+    end
+  end
 
   // Channel programming
   logic evt_cmt_done;
@@ -412,8 +430,8 @@ module gnl_time
       .o_seed_valid    (o_seed_valid),
       .o_seed          (o_seed),
       .i_seed_ready    (i_seed_ready),
-      .i_start_valid   (i_start_valid),
-      .i_start         (i_start),
+      .i_start_valid   (start_seen_r),
+      .i_start         (start_r),
       .o_start_ready   (o_start_ready),
       .o_stat_req      (o_stat_req),
       .o_stat_ch       (o_stat_ch),
@@ -507,6 +525,14 @@ module gnl_time
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_seen_r |-> i_res_valid && res_r == i_res);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_ready |-> i_res_valid);
+
+  // Likewise the start request, because ready is built from its registered copy
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start_valid && !o_start_ready |=> i_start_valid && $stable(
+      i_start
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_seen_r |-> i_start_valid && start_r == i_start);
 `endif
 
 endmodule
