@@ -36,7 +36,10 @@ connects it to its unit's reset. The stored words are never reset, and
 Reading the address that ``gnl_ram_1r1w`` writes in the same cycle is illegal
 and an assertion fires, because the register-file macro does not define the
 result. Designs must keep the two apart, for example by forwarding the written
-word. An address at or above DEPTH also fires an assertion.
+word. An address at or above DEPTH also fires an assertion, and a read of such
+an address returns zero on both the model and the macro path. The wrappers
+choose that value so that no read index can pass the end of an array when
+DEPTH is not a power of two.
 
 Macro mapping
 ~~~~~~~~~~~~~

@@ -47,8 +47,10 @@ module gnl_ram_1p #(
       if (i_en) begin
         if (i_we) begin
           mem[i_addr] <= i_wdata;
-        end else begin
+        end else if (32'(i_addr) < DEPTH) begin
           o_rdata <= mem[i_addr];
+        end else begin
+          o_rdata <= '0;
         end
       end
     end
@@ -60,13 +62,14 @@ module gnl_ram_1p #(
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
     localparam int unsigned BW = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned BANKS = 1 << BW;
 
     logic [    MAW-1:0]              macro_addr;
     logic [     BW-1:0]              bank;
     logic [     BW-1:0]              bank_r;
     logic                            read_r;
     logic [COLS*MW-1:0]              wdata_pad;
-    logic [   ROWS-1:0][COLS*MW-1:0] rdata_bank;
+    logic [  BANKS-1:0][COLS*MW-1:0] rdata_bank;
     logic [  WIDTH-1:0]              hold_r;
 
     // Address split
@@ -184,6 +187,12 @@ module gnl_ram_1p #(
           end
         endcase
       end
+    end
+
+    // A bank number past the last row reads zero, as an out-of-range read of
+    // the model does.
+    for (genvar row = ROWS; row < BANKS; row++) begin : g_no_row
+      assign rdata_bank[row] = '0;
     end
 
     // Bank select and read hold. A macro's output is only good the cycle

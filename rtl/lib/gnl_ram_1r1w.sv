@@ -44,7 +44,11 @@ module gnl_ram_1r1w #(
         mem[i_waddr] <= i_wdata;
       end
       if (i_re) begin
-        o_rdata <= mem[i_raddr];
+        if (32'(i_raddr) < DEPTH) begin
+          o_rdata <= mem[i_raddr];
+        end else begin
+          o_rdata <= '0;
+        end
       end
     end
   end else begin : g_macro
@@ -55,6 +59,7 @@ module gnl_ram_1r1w #(
     localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
     localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
     localparam int unsigned BW = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned BANKS = 1 << BW;
 
     logic [    MAW-1:0]              macro_waddr;
     logic [    MAW-1:0]              macro_raddr;
@@ -63,7 +68,7 @@ module gnl_ram_1r1w #(
     logic [     BW-1:0]              rbank_r;
     logic                            read_r;
     logic [COLS*MW-1:0]              wdata_pad;
-    logic [   ROWS-1:0][COLS*MW-1:0] rdata_bank;
+    logic [  BANKS-1:0][COLS*MW-1:0] rdata_bank;
     logic [  WIDTH-1:0]              hold_r;
 
     // Address split
@@ -136,6 +141,12 @@ module gnl_ram_1r1w #(
           end
         endcase
       end
+    end
+
+    // A bank number past the last row reads zero, as an out-of-range read of
+    // the model does.
+    for (genvar row = ROWS; row < BANKS; row++) begin : g_no_row
+      assign rdata_bank[row] = '0;
     end
 
     // Bank select and read hold. A macro's output is only good the cycle
