@@ -215,12 +215,17 @@ acknowledge stays high through a destination restart.
 Asynchronous FIFO
 -----------------
 
-``gnl_async_fifo`` holds 16 entries of WIDTH bits plus a lost bit in flops
-written by the write clock. The pointers are five bits wide and cross in Gray
+``gnl_async_fifo`` holds DEPTH entries of WIDTH bits plus a lost bit in flops
+written by the write clock. DEPTH must be a power of two and at least 4, and
+an elaboration check stops the simulation otherwise. gnl_fe uses the default
+of 16 entries. The pointers are log2(DEPTH) + 1 bits wide and cross in Gray
 code. The write side compares its Gray pointer with the synchronized read
-pointer for full, and the read side compares for empty. Entry storage is read
+pointer for full (the two top bits differ and the rest are equal), and the read
+side compares for empty (all bits equal). Entry storage is read
 combinationally through the read pointer, so ``o_rd_data`` is valid whenever
-``o_rd_valid`` is high, and ``i_rd_ready`` pops it.
+``o_rd_valid`` is high, and ``i_rd_ready`` pops it. Nothing else depends on
+DEPTH, so the handshake, the synchronizers and the states below are the same
+at every depth.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +403,7 @@ Neither side moves a word while its own reset is asserted, and
 ``o_wr_ready`` and ``o_rd_valid`` are gated by the reset inputs, so even the
 first cycle of a reset transfers nothing.
 
-Assertions check that the fill level never exceeds 16 on either side, that
+Assertions check that the fill level never exceeds DEPTH on either side, that
 no pop happens when empty and no push when full, that each Gray pointer moves
 by at most one bit per cycle outside a reset, and that no port transfers
 during the handshake. They also check the handshake itself: the request
@@ -446,7 +451,7 @@ stretch between two handshakes). Each pop must be the next accepted word of
 the current segment, with the lost bit set exactly when words were dropped
 since the previous accepted one. A new segment may start only after a restart
 pulse or a read reset, and its first pop must be its first accepted word. A
-drop is accepted only when the scoreboard itself holds 16 entries of the
+drop is accepted only when the scoreboard itself holds DEPTH entries of the
 segment, allowing for pops still crossing to the write side. The word
 synchronizer scoreboard requires every received word to equal a sent one, in
 order, and never twice. A word may be missing only if a reset of either side

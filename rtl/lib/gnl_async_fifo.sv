@@ -1,11 +1,12 @@
-// Sixteen-entry asynchronous FIFO with Gray pointers and a whole-FIFO reset.
-// Every write pointer clear flips a toggle bit, and the read side clears its
+// Asynchronous FIFO of DEPTH entries with Gray pointers and a whole-FIFO
+// reset. Every write pointer clear flips a toggle bit, and the read side clears its
 // own pointer and echoes the bit back. The write side runs only on two
 // samples of its latest toggle echoed with no read request, so neither an
 // old echo nor a read reset can close a handshake. A write into a full FIFO
 // is dropped and marks the next accepted entry as following a loss.
 module gnl_async_fifo #(
-    parameter int unsigned WIDTH = 16
+    parameter int unsigned WIDTH = 16,
+    parameter int unsigned DEPTH = 16
 ) (
     // Write side
     input  logic             i_wr_clk,
@@ -25,8 +26,7 @@ module gnl_async_fifo #(
     output logic             o_rd_restart
 );
 
-  localparam int unsigned DEPTH = 16;
-  localparam int unsigned AW = 4;
+  localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned PW = AW + 1;
 
   function automatic logic [PW-1:0] bin2gray(input logic [PW-1:0] bin);
@@ -332,6 +332,12 @@ module gnl_async_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // Depth
+  initial begin
+    assert (DEPTH >= 4 && (DEPTH & (DEPTH - 1)) == 0)
+    else $fatal(1, "gnl_async_fifo needs a power-of-two DEPTH of at least 4");
+  end
+
   // Pointer and handshake invariants
   logic [PW-1:0] wr_used;
   logic [PW-1:0] rd_used;

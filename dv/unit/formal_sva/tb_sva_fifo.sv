@@ -1,6 +1,8 @@
 // Two-clock random traffic through gnl_async_fifo under the tagged-word properties
 `timescale 1ps / 1ps
-module tb_sva_fifo;
+module tb_sva_fifo #(
+    parameter int unsigned DEPTH = 16
+);
 
   localparam int unsigned WIDTH = 16;
   localparam int unsigned INDEX_W = 10;
@@ -29,7 +31,8 @@ module tb_sva_fifo;
   logic             rd_restart;
 
   gnl_async_fifo #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_fifo (
       .i_wr_clk     (wr_clk),
       .i_wr_rst_n   (wr_rst_n),
@@ -106,7 +109,21 @@ module tb_sva_fifo;
     rd_valid && rd_ready && current |-> rd_lost == lost_at[rd_index]);
   a_no_overrun :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-    rd_valid && current |-> INDEX_W'(wr_index - rd_index) <= INDEX_W'(16) && wr_index != rd_index);
+    rd_valid && current |-> INDEX_W'(wr_index - rd_index) <= INDEX_W'(DEPTH) && wr_index != rd_index);
+
+  // Pops of the current segment as the write side sees them, three write
+  // edges late like its pointer synchronizer. A view left from another
+  // segment only makes the drop check below weaker.
+  logic [INDEX_W-1:0] popped;
+  logic [INDEX_W-1:0] popped_view[3];
+
+  assign popped = current ? rd_index : '0;
+
+  always @(posedge wr_clk) popped_view <= '{popped, popped_view[0], popped_view[1]};
+
+  a_drop_full :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+    wr_overflow |-> INDEX_W'(wr_index - popped_view[2]) >= INDEX_W'(DEPTH));
 
   // Clocks, stimulus and resets
   always #(wr_period / 2) wr_clk = ~wr_clk;

@@ -1,6 +1,8 @@
 // Scoreboard test of gnl_async_fifo under unrelated clocks, overflow and resets
 `timescale 1ps / 1ps
-module tb_async_fifo;
+module tb_async_fifo #(
+    parameter int unsigned DEPTH = 16
+);
 
   localparam int unsigned WIDTH = 24;
 
@@ -30,7 +32,8 @@ module tb_async_fifo;
   logic                    rd_restart;
 
   gnl_async_fifo #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_dut (
       .i_wr_clk     (wr_clk),
       .i_wr_rst_n   (wr_rst_n),
@@ -117,13 +120,13 @@ module tb_async_fifo;
       first_pending = 1'b0;
       accepted++;
     end else if (wr_valid && wr_run) begin
-      // A drop is legal only when the FIFO really holds about 16 entries of
+      // A drop is legal only when the FIFO really holds about DEPTH entries of
       // this segment, allowing for pops still on their way to the write side.
       occupancy = 0;
       foreach (expected_q[k]) if (expected_q[k].segment == segment) occupancy++;
       recent = 0;
       foreach (pop_times[k]) if (pop_times[k] > $time - 4 * rd_period - 2 * wr_period) recent++;
-      if (occupancy + recent < 16) begin
+      if (occupancy + recent < DEPTH) begin
         $error("write dropped with only %0d entries held and %0d recent pops", occupancy, recent);
         errors++;
       end
