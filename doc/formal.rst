@@ -3,8 +3,9 @@ Formal proofs
 
 We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
-Four of them are proved unbounded. The FIFO property is checked to a
-bounded depth only (below). The job-queue bound holds with the samples stopped
+All five are proved unbounded. The FIFO property is proved at 4 entries
+under the product's clock ratio and checked to a bounded depth with both
+clocks free (below). The job-queue bound holds with the samples stopped
 as well. A sixth proof covers the word synchronizer, whose restart after a
 reset is easy to get wrong in the same way as the FIFO's.
 Each proof lives in its own folder under formal/ with a .sby file and a
@@ -362,15 +363,17 @@ apart.
 Asynchronous FIFO (fifo_order)
 ------------------------------
 
-gnl_async_fifo is read with WIDTH = 2 at its only depth, 16 entries with
-5-bit Gray pointers. Each solver step is one instant of time, and a clock
-input that is high in a step is a rising edge of that clock in that step.
-Before ``prep``, formal/fifo_order/clock_tick.v replaces every flop by a
-global-clock flop that loads only in steps where its own clock input is
-high, and the script then checks that no clocked flop is left. Either clock,
-or both together, may rise in any step, the resets and all other inputs are
-free, and both sides start in reset. A step with no edge at all changes
-nothing, so it is left out.
+gnl_async_fifo is read with WIDTH = 2 and DEPTH = 4, so its Gray pointers
+are three bits wide and each pointer wraps after eight words. gnl_fe builds
+the FIFO with 16 entries, and the simulation tests below keep that depth.
+Each solver step is one instant of time, and a clock input that is high in a
+step is a rising edge of that clock in that step. Before ``prep``,
+formal/fifo_order/clock_tick.v replaces every flop by a global-clock flop
+that loads only in steps where its own clock input is high, and the script
+then checks that no clocked flop is left. Either clock, or both together,
+may rise in any step, the resets and all other inputs are free, and both
+sides start in reset. A step with no edge at all changes nothing, so it is
+left out.
 
 We use two tagged words. The solver picks an accepted word as the first tag
 and a later accepted word as the second, writes 01 and 10 into them and 00
@@ -390,21 +393,114 @@ a_second_after                If both are in one segment, the second is popped o
                               first
 a_first_lost                  The first tag is popped with the lost bit that it was written with
 a_drop_full                   No word is dropped while the write side has seen the first tag
-                              popped and fewer than 16 words were accepted after it
+                              popped and fewer than DEPTH words were accepted after it
+c_drop, c_lost_pop            Covers: a word dropped at a full FIFO, and a pop with the lost
+                              bit set
+c_wr_wrap, c_rd_wrap          Covers: the write pointer and the read pointer wrap
 ============================  =================================================================
 
-The free task leaves both clocks free. The skew task does the same with the
-proof model of the synchronizer that the word synchronizer proof uses
+The write side "has seen" a pop when the pop is three write edges old, the
+age of its synchronized read pointer. With the skew model below a pointer
+sample may take one edge more, so the skew task reads the harness with SKEW
+and a_drop_full then waits four edges.
+
+Tasks
+~~~~~
+
+The prove task runs abc pdr under READ_FAST, which gnl_fe guarantees (a
+40.92 MHz write clock and a 491.04 MHz read clock): a read edge comes after
+every write edge and before or with the next one. ABC first merges the
+registers that always agree (scorr), which roughly halved the run time. Both
+resets stay free. The proof holds in every reachable state, so it covers
+full FIFOs, dropped words, any number of pointer wraps and resets at any
+point of the traffic.
+
+The skew task checks the same assertions to a bounded depth with both clocks
+free and with the synchronizer model that the word synchronizer proof uses
 (formal/common/gnl_sync_bit_skew.sv, described below) in place of
-gnl_sync_bit. Every synchronized bit, pointer bits included, may take a
-change one edge late on its own, so two signals changed at one edge of one
-side can be seen one edge apart by the other side. The
-traffic task leaves both clocks free but allows no reset after the first
-one, which keeps the search small enough to reach a full FIFO. The bmc
-task assumes READ_FAST, which gnl_fe guarantees (a 40.92 MHz write clock and
-a 491.04 MHz read clock): a read edge comes after every write edge and before
-or with the next one. The prove task runs k-induction under the same
-assumption.
+gnl_sync_bit. A synchronized bit may then take a change one edge late, so
+two signals changed at one edge of one side can be seen one edge apart by
+the other side. For the read pointer we restrict this to the whole sample.
+The read clock can move the read pointer several steps between two write
+edges, and bits late on their own would mix two samples into a pointer that
+the read side never held, which no synchronizer does (at one edge only the
+bit that is changing can resolve either way). So the harness assumes that
+the write side's sample of the read pointer is either new or the previous
+sample, and never late at two edges in a row. The write pointer, the levels,
+the toggle and the echo keep the free per-bit model.
+
+The free task does the same with the real synchronizers. The cover task runs
+under READ_FAST, as the prove task does, and shows that its assumptions
+leave the interesting behaviour possible.
+
+=======  ===============  ===========  ========================================================
+Task     Engine           Depth        What it covers
+=======  ===============  ===========  ========================================================
+prove    abc scorr, pdr   unbounded    READ_FAST, resets free
+skew     smtbmc yices     27 steps     Both clocks and both resets free, late synchronizer
+                                       samples
+free     smtbmc yices     26 steps     Both clocks and both resets free
+cover    smtbmc yices     34 steps     READ_FAST, resets free: c_drop at step 21, c_lost_pop
+                                       and c_wr_wrap at step 29, c_rd_wrap at step 33
+=======  ===============  ===========  ========================================================
+
+A pointer wrap needs eight pushes here against 32 at 16 entries, and the
+handshake after reset alone takes 17 steps, so no bounded run at 16 entries
+reached one. At 4 entries the first write pointer wrap comes at step 29 with
+free clocks, but each step past about 26 roughly doubles the time of a
+bounded run. A free task to 30 steps, which reaches that wrap, passed outside
+``make formal`` in 119 CPU s, about two thirds of the five earlier FIFO tasks
+together, so the bounded tasks stop short of it and the wraps rest on the
+prove task. A cover run with free clocks had not reached a second read
+pointer wrap by step 49. abc pdr closes at 4 entries, where at 16 entries it
+had not finished after 20 minutes. With both clocks free it ran 18 minutes
+at 4 entries without finishing, and on the skew model under READ_FAST it ran
+six CPU minutes without finishing, so both stay bounded checks.
+
+Why four entries stand for sixteen
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DEPTH enters gnl_async_fifo in three places only: the width of the pointers
+and their synchronizers (log2(DEPTH) + 1 bits), the number of entries, and
+the full compare, which inverts the two top Gray bits and compares the rest.
+The states, the toggle and echo, the request levels, the settle counters and
+the synchronizer depths are the same text at every depth. A fault in the
+handshake therefore shows at 4 entries as it does at 16, in the same number
+of steps.
+
+The ordering argument needs three facts about the pointers. Each
+synchronized pointer is a value that the other side's pointer held a few
+edges earlier, because a Gray pointer changes one bit per edge and a reset
+clears it only behind a request level. The write side never runs more than
+DEPTH entries ahead of what it sees of the read pointer. The read side never
+passes what it sees of the write pointer. Each is a statement about pointer
+differences modulo 2 x DEPTH, compared with 0 and DEPTH, and reads the same
+at every power-of-two depth from 4 up. At 2 entries the pointer has only the
+two bits that the full compare inverts, so the compare takes another form,
+which is why the FIFO requires at least 4.
+
+What a smaller depth changes is how many words it takes to reach a case. We
+need these, with the pushes that each takes at D entries:
+
+================================================  ======================  ==========
+Behaviour                                         Pushes at D entries     At 4
+================================================  ======================  ==========
+Full FIFO, a dropped word and the lost bit        D without a pop         4
+Entry index wrap (storage reused)                 D                       4
+Pointer wrap (top Gray bit falls back to 0)       2 D                     8
+Both pointers wrapped twice                       4 D                     16
+================================================  ======================  ==========
+
+The synchronizers delay each pointer by a number of edges, which does not
+depend on the depth. Measured against the FIFO, the lag is therefore largest
+at 4 entries, where the three pushes that a pointer sample can miss are most
+of the FIFO. The argument above is reasoning, not a proof of the 16-entry
+FIFO itself. That FIFO is covered by the simulation tests (fsva_fifo_* and
+lib_fifo_*), which run thousands of pops through many wraps with resets in
+traffic.
+
+History
+~~~~~~~
 
 With the earlier acknowledge handshake the free task failed at step 18. A
 read reset in RD_ACK let the write side enter WR_RUN while the read side was
@@ -416,111 +512,22 @@ also failed on early versions of the new handshake, in which an old echo or a
 synchronizer still settling after a reset closed a handshake early (at steps
 15 to 26). The rules given in the specification close those cases.
 
-The handshake now takes longer. With both clocks free, cover statements on a
-scratch copy of the harness (not part of ``make formal``) first reach a push
-at step 17, a pop at step 21, a dropped word at a full FIFO at step 33, the
-32nd push, which wraps the write pointer, at step 48 and the read pointer
-wrap at step 52. Under READ_FAST the first push and pop come at the same
-steps, and no full FIFO was reached within 49 steps. Each step past about 26
-roughly doubles the solver time with both clocks free (step 29 alone took
-four minutes), so the tasks with free resets stop short of these depths.
-Without resets after the first one the time grows more slowly. The traffic
-task runs to 34 steps, and a run to 40 steps took 11 minutes outside
-``make formal``, still short of a pointer wrap.
+At 16 entries the bounded tasks reached 24 to 34 steps, with a full FIFO at
+step 33 and the first pointer wrap out of reach at step 48. k-induction with
+helper invariants for the toggle handshake stayed unknown after three
+attempts, because the helpers could not tell an echo of an older toggle
+from a fresh one. abc pdr at 4 entries needs no helpers, so they were
+removed.
 
-=========  ============  ============================================================
-Task       Depth         What it reaches
-=========  ============  ============================================================
-free       26 steps      Both resets, the handshake with its extra round after the
-                         write reset, the first push (step 17) and the first pop
-                         (step 21), with resets anywhere
-skew       28 steps      The same with late synchronizer samples
-traffic    34 steps      One reset at the start, the handshake and a full FIFO with
-                         a dropped word (step 33)
-bmc        24 steps      The same with the read clock at least as fast as the write
-                         clock
-prove      k = 8         Unknown, because the induction step fails on the helper
-                         h_echo_cleared (below)
-=========  ============  ============================================================
-
-The prove task reads the harness with HELPERS defined, which adds helper
-invariants for the toggle handshake. They are assertions, so the base case
-checks them with the rest, and nothing is assumed about the FIFO's state.
-The harness keeps a few registers of its own for them: the entries written
-since the start, and the last write segment as the read side may still see
-it (its end pointer, whether it wrapped, and whether each tag was accepted
-in it). These follow the write pointer while the write side runs and hold
-once it stops, because the read side can go on popping old words until the
-write request reaches it.
-
-=====================  =================================================================
-Group                  What the helpers state
-=====================  =================================================================
-Bookkeeping            Tags, counts and the popped view are idle, and a side already
-                       reset is held in its reset state, until both resets are seen.
-                       The harness's write count equals the write pointer, its drop
-                       flag equals the pending lost bit, and a tag is popped only after
-                       it was taken.
-Each side              Request levels follow the states, pointers are cleared outside
-                       RUN, each Gray pointer matches its binary count, and the settle
-                       counters fill from the bottom.
-Memory                 A written entry never holds 11, an entry holding a tag is the
-                       tag's own entry with its lost bit, every entry below the last
-                       segment's end is written, and a tag with fewer than 16 later
-                       words is still stored.
-Last segment           While the read side belongs to it, the read pointer is at most
-                       16 behind its end, each tag counts as popped exactly when the
-                       read pointer has passed it, and a tag in the read window is
-                       live and not yet popped.
-Pointer views          Every synchronizer stage taken with the request level low holds
-                       a newer pointer than the stage after it, between the two
-                       pointers, and the write side's view is past the first tag once
-                       it has seen that tag popped.
-Handshake levels       The request levels along both synchronizers while the write
-                       side runs or settles, the toggle seen by a read side in WAIT or
-                       SETTLE, and the toggle moving only with the write request seen
-                       high.
-Echoes                 An echo of the current toggle, and an echo that has just
-                       changed, come with a cleared read pointer. A read side that
-                       still runs after the write side stopped has not echoed the
-                       current toggle, keeps its echo, and holds its pointer once it
-                       sees the request. After a write reset the write side's samples
-                       of the read pointer stay put or drop to zero, and a running
-                       read side is at most two entries past them.
-=====================  =================================================================
-
-The helpers hold in the base case at depth 8 and, outside ``make formal``,
-in a bmc run with HELPERS under READ_FAST to 24 steps (46 s), which also
-checks the FIFO property to that depth. A first subset of them (without the
-echo group and the settle and reset rows) also held to 28 steps (469 s).
-They are written for READ_FAST. With both clocks free, h_toggle_with_req
-fails at step 18 because a slow read clock can take a new toggle together
-with a request level that is already low again.
-
-The induction step still fails. With the helpers above it fails on
-h_echo_cleared at depth 8 and at k = 16 (7 s, outside ``make formal``).
-Smaller sets of helpers failed on h_echo_change and on h_wr_view (at depth 8
-and at k = 24, 152 s). Each failing run starts from a state in which the
-echo samples on the write side cannot be placed in time: an echo that
-answers an older toggle of the same value passes for a fresh one, or the
-read side seems to have moved or answered while the write side settled. A
-helper that forbids two flips in flight is false, because the write side can
-flip twice in quick succession while the read side is in reset. The next
-step is a round count kept by the harness beside the toggle and carried
-along the toggle and echo synchronizers, so that a helper can say which
-round each echo answers. Until then the prove task reports UNKNOWN, which
-fails, and the FIFO property holds only to the depths above. A pointer wrap,
-and a full FIFO with resets in traffic, are covered by simulation
-(lib_fifo_overflow, fsva_fifo_wr_fast and the other FIFO tests) but not by a
-proof.
-
-The earlier harness used multiclock mode directly, with a sample flop for
-every clock and data bit, and abc pdr timed out after 300 s. With the edge
-model abc pdr also did not finish within 20 minutes on the READ_FAST task,
-so it is not part of ``make formal``. abc bmc3 was tried on the skew task
-and was no faster than smtbmc (step 29 after 344 s). With the first subset
-of the helpers, abc pdr ran five minutes on the prove task's model without
-finishing and was stopped.
+The first abc pdr runs on the skew model under READ_FAST (outside ``make
+formal``) failed a_drop_full, at step 45 with a three-edge view of the pop
+and at steps 30 and 34 with per-bit late samples of the read pointer. In
+each trace the write side dropped a word while its view of the read pointer
+was older than a real synchronizer allows (a mix of two samples, or a sample
+late at two edges in a row). Such a view only makes the write side think the
+FIFO is fuller, which can cost a word dropped with the overflow flag but
+never a word popped twice or out of order. The restrictions above describe
+what the synchronizer really does.
 
 Word synchronizer (req_ack)
 ---------------------------
@@ -568,19 +575,20 @@ The figures come from the ``make formal`` step of one run of ``.ci/run`` on a
 fresh clone (FORMAL_JOBS = 3, each proof limited to 600 s) with yosys 0.69 and
 SBY 0.68 on an 8-core machine. The tests and the mutants ran beside the proofs
 in that run, and other jobs loaded the machine too (load average 17 to 29), so
-the times are several times those of a quiet machine. The traffic task came
-within 3 s of that run's 600 s limit, so the limit is now 1,200 s. The skew row is from a
-later ``formal/run.sh fifo_order_skew req_ack_prove req_ack_cover`` on the same
-loaded machine, after the skew task changed to the shared synchronizer model.
+the times are several times those of a quiet machine. The limit is now
+1,200 s. The fifo_order rows are from a later ``make formal
+FORMAL_PROOFS=fifo_order`` (FORMAL_JOBS = 3) with the FIFO at 4 entries, on
+the same machine while other proofs and tests kept its load average near 19.
+They give the wall time and, in parentheses, the CPU time of the proof's own
+processes, which ``formal/run.sh`` now reports for every proof.
 
 ===========  ============  ======================  ===============  ==========  ==================
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 16 words       smtbmc yices     k = 8       unknown, 4 s
-fifo_order   bmc           WIDTH 2, 16 words       smtbmc yices     24 steps    pass, 38 s
-fifo_order   free          WIDTH 2, 16 words       smtbmc yices     26 steps    pass, 90 s
-fifo_order   skew          WIDTH 2, 16 words       smtbmc yices     28 steps    pass, 227 s
-fifo_order   traffic       WIDTH 2, 16 words       smtbmc yices     34 steps    pass, 597 s
+fifo_order   prove         WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 213 s (101)
+fifo_order   skew          WIDTH 2, 4 words        smtbmc yices     27 steps    pass, 96 s (23)
+fifo_order   free          WIDTH 2, 4 words        smtbmc yices     26 steps    pass, 41 s (11)
+fifo_order   cover         WIDTH 2, 4 words        smtbmc yices     34 steps    pass, 104 s (34)
 trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 274 s
 trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 342 s
 trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 110 s
@@ -601,17 +609,26 @@ req_ack      cover         WIDTH 2                 smtbmc yices                 
 ===========  ============  ======================  ===============  ==========  ==================
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
-4 with helper invariants, so they hold at every depth. The FIFO bounded checks
-cover resets, the full handshake and a few words, and without later resets a
-full FIFO (step 33), but not a pointer wrap (step 48), so they are evidence
-and not a proof.
+4 with helper invariants, so they hold at every depth. The FIFO is proved at
+4 entries under READ_FAST. With both clocks free the free and skew tasks are
+bounded checks that stop short of the first pointer wrap (step 29).
 
-One task fails and is listed in ``dv/known_failures.txt``, which
-``formal/run.sh`` reads so that it prints as KNOWN and does not fail the run.
-It is the FIFO induction, whose helper invariants do not yet tell a stale
-toggle echo from a fresh one. The job queue is proved to end every accepted job in exactly
+A task listed in ``dv/known_failures.txt`` prints as KNOWN and does not fail
+the run, because ``formal/run.sh`` reads that file. No proof is listed
+there now. The job queue is proved to end every accepted job in exactly
 one record, within a bound while sample ticks come, and within window_ms + 2
 core milliseconds per wait when samples stop.
+
+The four fifo_order tasks replace five at 16 entries, which took 956 s of
+wall time in the CI run above (prove 4 s, bmc 38 s, free 90 s, skew 227 s,
+traffic 597 s). Run the same way as the rows above (``formal/run.sh``, the
+script of ``make formal``, on a copy of the earlier files, one proof at a
+time) they took 173 CPU s in all: prove 4, bmc 5, free 16, skew 80 and
+traffic 68. The four new tasks took 169 CPU s. abc pdr varies from run to
+run (the prove task took 83 CPU s in an earlier run of the same files), so
+the two totals are about equal rather than one clearly below the other. The
+CI run above timed the proofs by wall clock only, so the earlier figures are
+from the copy and not from that run.
 
 Outside ``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task
 before its helper invariants were written, without finishing.
@@ -633,6 +650,9 @@ meas_epoch     A refused epoch pair does not count its band as finished     indu
 meas_epoch     gnl_trk never raises o_meas_abandon                          induction fails on a_abandon_refused
 meas_epoch     The time base drains an abandoned epoch                      a_shown_kept fails at step 8
 nco_epoch      The wrap count is added to carr_cycles as unsigned           a_cycles fails at step 12
+fifo_order     The full compare inverts only the top Gray bit               a_second_after fails at step 29 (prove)
+fifo_order     The write Gray pointer keeps its top bit at the wrap, so     a_second_once fails at step 44 (prove)
+               the fault shows only once the pointer wraps
 =============  ===========================================================  ===========================================
 
 A failed induction step gives no trace from reset, but SymbiYosys reports it
@@ -652,11 +672,16 @@ fsva_trk_sched           gnl_trk_sched             Band, no issue while in the p
                                                    order per channel, refused pair not served,
                                                    112-cycle bound, with every channel followed
 fsva_fifo_rd_fast        gnl_async_fifo            Words in order within the segment, lost flag,
-                                                   fill level, read clock 12 times the write
-                                                   clock, 30 resets, pointer wraps (14,717 pops)
+                                                   fill level, drops only at a full FIFO (seen
+                                                   three write edges late), read clock 12 times
+                                                   the write clock, 30 resets, pointer wraps
+                                                   (14,565 pops)
 fsva_fifo_wr_fast        gnl_async_fifo            The same with the write clock faster than the
                                                    read clock (7 ns and 10.3 ns), so the FIFO
-                                                   fills (17,846 pops, 11,472 words dropped)
+                                                   fills (17,709 pops, 11,372 words dropped)
+fsva_fifo_depth4         gnl_async_fifo            The clocks of fsva_fifo_wr_fast at 4 entries,
+                                                   as in the proof, with another seed (14,024
+                                                   pops, 15,237 words dropped)
 fsva_fifo_stale_ack      gnl_async_fifo            The free-clock trace that broke the earlier
                                                    handshake, edge by edge, then traffic on both
                                                    clocks: pops never outnumber accepted words
@@ -679,7 +704,10 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
                                                    pair (291 commits, 955 falling wraps)
 =======================  ========================  ================================================
 
-Every test passes.
+Every test passes. The pop and drop counts of the FIFO tests are from
+``make test-NAME`` after the FIFO depth became a parameter. The four FIFO
+tests also pass in the second simulator, run alone with the simulator command
+of ``make test-sim2``.
 
 fsva_meas_refused_epoch was also run once by hand against two of the planted
 faults of the epoch latch. It fails on a_epoch_ends when a refused band is
@@ -689,11 +717,23 @@ abandoned epoch (with the time base's own assertion on this taken out).
 Weaknesses
 ----------
 
-FIFO proof is bounded
-  The FIFO property holds to 26 steps with free clocks, to 28 with late
-  synchronizer samples, to 24 steps with the read clock at least as fast as
-  the write clock, and to 34 steps with no reset after the first. That covers
-  resets, a complete handshake and, without later resets, a full FIFO, but
-  not a pointer wrap (48 steps), which only the simulation tests reach. The
-  induction has helper invariants for the toggle handshake, but its step
-  still fails on a stale echo (see the FIFO section).
+FIFO proof with free clocks is bounded
+  The FIFO property is proved unbounded at 4 entries with the read clock at
+  least as fast as the write clock, as gnl_fe runs it. With both clocks free
+  it holds to 26 steps in ``make formal`` (27 with late synchronizer samples)
+  and to 30 steps, the first write pointer wrap, in one run outside it. abc
+  pdr did not finish on that model within 18 minutes. A reuse of the FIFO
+  with a slower read clock rests on these bounded checks and on simulation
+  (lib_fifo_overflow, fsva_fifo_wr_fast).
+
+The 16-entry FIFO is covered by reasoning and simulation
+  The proofs run at 4 entries. That they stand for the 16 entries of gnl_fe
+  is the argument of the FIFO section, not a proof. The simulation tests run
+  the 16-entry FIFO through many wraps with resets in traffic.
+
+Skew model of the read pointer
+  The skew task takes the read pointer's sample on the write side as new or
+  one edge late as a whole, never bit by bit and never late twice in a row.
+  That is what a Gray pointer synchronizer does, but it is an assumption of
+  the proof, and with bits late on their own the proof fails on a_drop_full
+  (see the FIFO section).

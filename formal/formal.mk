@@ -2,5 +2,8 @@
 FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= 3
 
+# FORMAL_PROOFS picks proofs by folder or folder_task, e.g. fifo_order or fifo_order_prove
+FORMAL_PROOFS ?=
+
 formal:
-	FORMAL_BUILD=$(abspath $(BUILD_DIR))/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh
+	FORMAL_BUILD=$(abspath $(BUILD_DIR))/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(FORMAL_PROOFS)

@@ -10,10 +10,9 @@ jobs=${FORMAL_JOBS:-3}
 # folder, sby file, task and an optional time limit of each proof
 proofs=(
   "fifo_order fifo_order prove"
-  "fifo_order fifo_order bmc"
-  "fifo_order fifo_order free"
   "fifo_order fifo_order skew"
-  "fifo_order fifo_order traffic"
+  "fifo_order fifo_order free"
+  "fifo_order fifo_order cover"
   "trk_sched trk_sched prove"
   "trk_sched trk_sched bound"
   "trk_sched trk_sched cover"
@@ -51,20 +50,24 @@ fi
 mkdir -p "$build"
 
 # One proof. A missing proof, a tool error and a time-out all count as failures.
+# The CPU time is that of the proof's own processes, solvers included.
 run_one() {
   local folder=$1 file=$2 task=$3 proof_limit=${4:-$limit}
   local name=${folder}_${task}
   local sby_file=$root/formal/$folder/$file.sby
   local work=$build/$name
   local log=$build/$name.log
-  local start status rc
+  local start status rc cpu=0
+  local TIMEFORMAT='%U %S'
   start=$(date +%s)
   if [ ! -f "$sby_file" ]; then
     status="MISSING"
   else
     rm -rf "$work"
-    (cd "$root/formal/$folder" && timeout "$proof_limit" sby -f "$file.sby" "$task" -d "$work") >"$log" 2>&1
+    { time (cd "$root/formal/$folder" && timeout "$proof_limit" sby -f "$file.sby" "$task" -d "$work" >"$log" 2>&1); } 2>"$build/$name.cpu"
     rc=$?
+    cpu=$(awk 'NF == 2 {printf "%d", $1 + $2 + 0.5}' "$build/$name.cpu")
+    [ -n "$cpu" ] || cpu=0
     if [ $rc -eq 124 ]; then
       status="TIMEOUT"
     else
@@ -72,7 +75,7 @@ run_one() {
       [ -n "$status" ] || status="ERROR"
     fi
   fi
-  echo "$status $(($(date +%s) - start))" >"$build/$name.status"
+  echo "$status $(($(date +%s) - start)) $cpu" >"$build/$name.status"
 }
 
 for entry in "${proofs[@]}"; do
@@ -89,12 +92,15 @@ known=" $(sed -e 's/#.*//' "$root/dv/known_failures.txt" 2>/dev/null | awk 'NF {
 failed=0
 passed=0
 known_failed=0
+total_cpu=0
 for entry in "${proofs[@]}"; do
   read -r folder _ task _ <<<"$entry"
   name=${folder}_${task}
   status="ERROR"
   secs=0
-  [ -f "$build/$name.status" ] && read -r status secs <"$build/$name.status"
+  cpu=0
+  [ -f "$build/$name.status" ] && read -r status secs cpu <"$build/$name.status"
+  total_cpu=$((total_cpu + ${cpu:-0}))
   if [ "$status" = "PASS" ]; then
     passed=$((passed + 1))
     tag=PASS
@@ -105,9 +111,9 @@ for entry in "${proofs[@]}"; do
     failed=$((failed + 1))
     tag=FAIL
   fi
-  printf '%-5s %-24s %-8s %5d s\n' "$tag" "$name" "$status" "$secs"
+  printf '%-5s %-24s %-8s %5d s %6d CPU s\n' "$tag" "$name" "$status" "$secs" "${cpu:-0}"
 done
 
 [ $known_failed -eq 0 ] || echo "$known_failed known failures listed in dv/known_failures.txt"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $total_cpu CPU s in all"
 [ $failed -eq 0 ]

@@ -1,32 +1,30 @@
 [tasks]
 prove
-bmc
-free
 skew
-traffic
+free
+cover
 
 [options]
 prove: mode prove
-prove: depth 8
-bmc: mode bmc
-bmc: depth 24
+skew: mode bmc
+skew: depth 27
 free: mode bmc
 free: depth 26
-skew: mode bmc
-skew: depth 28
-traffic: mode bmc
-traffic: depth 34
+cover: mode cover
+cover: depth 34
 multiclock on
 
 [engines]
-smtbmc yices
+prove: abc scorr; pdr
+skew: smtbmc yices
+free: smtbmc yices
+cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DREAD_FAST -DHELPERS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-bmc: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+prove: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+skew: read_slang -DSYNTHESIS -DSKEW gnl_sync_bit_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-traffic: read_slang -DSYNTHESIS -DONE_RESET gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
-skew: read_slang -DSYNTHESIS gnl_sync_bit_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+cover: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 proc
 dffunmap
 techmap -map clock_tick.v
