@@ -63,7 +63,7 @@ run_one() {
   if [ ! -f "$sby_file" ]; then
     status="MISSING"
   else
-    rm -rf "$work"
+    rm -rf "$work" "$log"
     { time (cd "$root/formal/$folder" && timeout "$proof_limit" sby -f "$file.sby" "$task" -d "$work" >"$log" 2>&1); } 2>"$build/$name.cpu"
     rc=$?
     cpu=$(awk 'NF == 2 {printf "%d", $1 + $2 + 0.5}' "$build/$name.cpu")
