@@ -465,13 +465,13 @@ and their synchronizers (log2(DEPTH) + 1 bits), the number of entries, and
 the full compare, which inverts the two top Gray bits and compares the rest.
 The states, the toggle and echo, the request levels, the settle counters and
 the synchronizer depths are the same text at every depth. A fault in the
-handshake therefore shows at 4 entries as it does at 16, in the same number
-of steps.
+handshake therefore shows at 4 entries as it does at 16.
 
 The ordering argument needs three facts about the pointers. Each
 synchronized pointer is a value that the other side's pointer held a few
-edges earlier, because a Gray pointer changes one bit per edge and a reset
-clears it only behind a request level. The write side never runs more than
+edges earlier, because a Gray pointer changes one bit per edge of its own
+clock, so a sample catches at most one bit in change, and a reset clears it
+only behind a request level. The write side never runs more than
 DEPTH entries ahead of what it sees of the read pointer. The read side never
 passes what it sees of the write pointer. Each is a statement about pointer
 differences modulo 2 x DEPTH, compared with 0 and DEPTH, and reads the same
