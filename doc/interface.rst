@@ -286,7 +286,7 @@ Offset  Name             Type  Reset       Fields
 0x051C  JOB_BINS         RW    0x07FE0000  [14:0] start_bin, [30:16] bin_count
 0x0520  JOB_DWELL        RW    0x0203230A  [6:0] nc_ms (10), [10:8] a_tests (3), [14:12] b_needed (2), [20:16] v_ms (3), [26:24] verify_peaks (2)
 0x0524  JOB_ALPHA        RW    0           [15:0] alpha
-0x0528  JOB_TIMING       RW    0x05DC0064  [15:0] penalty_ms (100), [31:16] confirm_ms (1500)
+0x0528  JOB_TIMING       RW    0x07D00064  [15:0] penalty_ms (100), [31:16] confirm_ms (2000)
 0x052C  JOB_SUBMIT       WO    n/a         Any write submits the staged descriptor
 0x0530  JOBQ_STATUS      RO    0           [3:0] entries held, [15:8] entry held mask, [16] engine busy, [17] full
 0x0534  JOBQ_LAST        RO    0           [2:0] entry index of the last accepted job
@@ -532,9 +532,9 @@ A result from gnl_det without a hand-off is final and becomes the job's record
 at once. A result with a hand-off parks in its entry, and the confirmation
 window of ``confirm_ms`` milliseconds starts. The loop engine answers with a
 ``confirm_t`` that carries the entry index.
-The reset window of 1,500 ms covers the lock time that the loop
-specification gives for a hand-off at the lowest C/N0 it claims, because a
-channel declares lock only once its pull-in has closed.
+The reset window of 2,000 ms leaves a margin over the lock time that the
+loop specification gives for a hand-off at the lowest C/N0 it claims
+(1.5 s), because a channel declares lock only once its pull-in has closed.
 
 * Lock within the window: the record is written with status
   ``ACQ_ACQUIRED``.

@@ -23,7 +23,7 @@ task automatic test_regs();
   rd_check(REG_JOB_CODE_LEN, 32'h03FF_0000, "JOB_CODE_LEN reset");
   rd_check(REG_JOB_BINS, 32'h07FE_0000, "JOB_BINS reset");
   rd_check(REG_JOB_DWELL, 32'h0203_230A, "JOB_DWELL reset");
-  rd_check(REG_JOB_TIMING, 32'h05DC_0064, "JOB_TIMING reset");
+  rd_check(REG_JOB_TIMING, 32'h07D0_0064, "JOB_TIMING reset");
   rd_check(ring_reg(2, RING_SIZE), 1, "RING_SIZE reset");
   rd_check(ring_reg(1, RING_CTRL), 0, "RING_CTRL reset");
   rd_check(ch_reg(5, CH_TAP01), 32'h0080_0100, "CH_TAP01 reset");
