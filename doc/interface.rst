@@ -285,7 +285,7 @@ Offset  Name             Type  Reset       Fields
 0x0518  JOB_CENTRE_RATE  RW    0           centre_rate, signed
 0x051C  JOB_BINS         RW    0x07FE0000  [14:0] start_bin, [30:16] bin_count
 0x0520  JOB_DWELL        RW    0x0203230A  [6:0] nc_ms (10), [10:8] a_tests (3), [14:12] b_needed (2), [20:16] v_ms (3), [26:24] verify_peaks (2)
-0x0524  JOB_ALPHA        RW    0           [15:0] alpha
+0x0524  JOB_ALPHA        RW    0x00002800  [15:0] alpha (2.5)
 0x0528  JOB_TIMING       RW    0x07D00064  [15:0] penalty_ms (100), [31:16] confirm_ms (2000)
 0x052C  JOB_SUBMIT       WO    n/a         Any write submits the staged descriptor
 0x0530  JOBQ_STATUS      RO    0           [3:0] entries held, [15:8] entry held mask, [16] engine busy, [17] full

@@ -134,8 +134,11 @@ with ``alpha`` unsigned Q4.12 (4,096 is 1.0). A cell crosses when it is
 strictly greater than R. The floor includes every lane that gnl_acq did not
 mask, even lanes past bin_count. Note that alpha = 0 gives R = 0, so every
 nonzero cell crosses and every test of every peak passes. gnl_det takes alpha
-from the job as it is, so the host must program it before it submits a
-search.
+from the job as it is. The register resets to 2.5, the value at which the
+detection figures were measured, where a noise-only peak passes two of three
+3 ms tests with a probability of 1.21e-3 (False verification). A verified
+noise peak is handed to a channel that cannot lock, so the confirmation
+window turns it into a false alarm rather than a false track.
 
 The floor and threshold take 8 cycles from ``i_fl_valid``. The evaluation
 stream is delayed by EV_DELAY = 20 cycles before it is compared, which covers

@@ -229,6 +229,7 @@ package gnl_reg_pkg;
   localparam logic [31:0] JOB_BINS_RESET = 32'h07FE_0000;
   localparam logic [31:0] JOB_DWELL_RESET = 32'h0203_230A;
   localparam logic [31:0] JOB_TIMING_RESET = 32'h07D0_0064;
+  localparam logic [31:0] JOB_ALPHA_RESET = 32'h0000_2800;
 
   localparam int unsigned NC_MAX = 64;
   localparam int unsigned VERIFY_PEAKS_MAX = 4;

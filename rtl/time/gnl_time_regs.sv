@@ -533,7 +533,7 @@ module gnl_time_regs
       job_rate_r <= '0;
       job_bins_r <= JOB_BINS_RESET;
       job_dwell_r <= JOB_DWELL_RESET;
-      job_alpha_r <= '0;
+      job_alpha_r <= JOB_ALPHA_RESET;
       job_timing_r <= JOB_TIMING_RESET;
     end else if (local_we) begin
       unique case (addr_r[15:8])
