@@ -3,9 +3,9 @@ Formal proofs
 
 We check five properties with SymbiYosys at the small size that the
 requirements name: 4 lanes, 3 channels (two L1 and one L5) and 31-chip codes.
-All five are proved unbounded. The FIFO property is proved at 4 entries
-under the product's clock ratio and checked to a bounded depth with both
-clocks free (below). The job-queue bound holds with the samples stopped
+All five are proved unbounded. The FIFO property is proved at 4 entries,
+in CI under the product's clock ratio and, in a longer run outside CI, with
+both clocks free (below). The job-queue bound holds with the samples stopped
 as well. A sixth proof covers the word synchronizer, whose restart after a
 reset is easy to get wrong in the same way as the FIFO's.
 Each proof lives in its own folder under formal/ with a .sby file and a
@@ -429,20 +429,25 @@ the write side's sample of the read pointer is either new or the previous
 sample, and never late at two edges in a row. The write pointer, the levels,
 the toggle and the echo keep the free per-bit model.
 
-The free task does the same with the real synchronizers. The cover task runs
-under READ_FAST, as the prove task does, and shows that its assumptions
-leave the interesting behaviour possible.
+The free task does the same with the real synchronizers. The prove_free
+task is the prove task without READ_FAST, so both clocks are free and the
+read clock may be the slower one. It closes too, but took 263 and 444 CPU s
+in two runs, more than all earlier FIFO tasks together, so ``make formal``
+runs it only with FORMAL_EXTRA=1 and CI leaves it out. The cover task runs under
+READ_FAST, as the prove task does, and shows that its assumptions leave the
+interesting behaviour possible.
 
-=======  ===============  ===========  ========================================================
-Task     Engine           Depth        What it covers
-=======  ===============  ===========  ========================================================
-prove    abc scorr, pdr   unbounded    READ_FAST, resets free
-skew     smtbmc yices     27 steps     Both clocks and both resets free, late synchronizer
-                                       samples
-free     smtbmc yices     26 steps     Both clocks and both resets free
-cover    smtbmc yices     34 steps     READ_FAST, resets free: c_drop at step 21, c_lost_pop
-                                       and c_wr_wrap at step 29, c_rd_wrap at step 33
-=======  ===============  ===========  ========================================================
+==========  ===============  ===========  ========================================================
+Task        Engine           Depth        What it covers
+==========  ===============  ===========  ========================================================
+prove       abc scorr, pdr   unbounded    READ_FAST, resets free
+prove_free  abc scorr, pdr   unbounded    Both clocks and both resets free (FORMAL_EXTRA=1 only)
+skew        smtbmc yices     27 steps     Both clocks and both resets free, late synchronizer
+                                          samples
+free        smtbmc yices     26 steps     Both clocks and both resets free
+cover       smtbmc yices     34 steps     READ_FAST, resets free: c_drop at step 21, c_lost_pop
+                                          and c_wr_wrap at step 29, c_rd_wrap at step 33
+==========  ===============  ===========  ========================================================
 
 A pointer wrap needs eight pushes here against 32 at 16 entries, and the
 handshake after reset alone takes 17 steps, so no bounded run at 16 entries
@@ -451,11 +456,12 @@ free clocks, but each step past about 26 roughly doubles the time of a
 bounded run. A free task to 30 steps, which reaches that wrap, passed outside
 ``make formal`` in 119 CPU s, about two thirds of the five earlier FIFO tasks
 together, so the bounded tasks stop short of it and the wraps rest on the
-prove task. A cover run with free clocks had not reached a second read
+prove tasks. A cover run with free clocks had not reached a second read
 pointer wrap by step 49. abc pdr closes at 4 entries, where at 16 entries it
-had not finished after 20 minutes. With both clocks free it ran 18 minutes
-at 4 entries without finishing, and on the skew model under READ_FAST it ran
-six CPU minutes without finishing, so both stay bounded checks.
+had not finished after 20 minutes. Without scorr it ran 18 minutes on the
+prove_free model without finishing. On the skew model under READ_FAST abc
+pdr ran 25 minutes (about ten CPU minutes, with scorr) without finishing, so
+the skew task stays a bounded check.
 
 Why four entries stand for sixteen
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,6 +592,7 @@ processes, which ``formal/run.sh`` now reports for every proof.
 Proof        Task          Size                    Engine           Depth       Result
 ===========  ============  ======================  ===============  ==========  ==================
 fifo_order   prove         WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 213 s (101)
+fifo_order   prove_free    WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 372 s (263)
 fifo_order   skew          WIDTH 2, 4 words        smtbmc yices     27 steps    pass, 96 s (23)
 fifo_order   free          WIDTH 2, 4 words        smtbmc yices     26 steps    pass, 41 s (11)
 fifo_order   cover         WIDTH 2, 4 words        smtbmc yices     34 steps    pass, 104 s (34)
@@ -610,8 +617,11 @@ req_ack      cover         WIDTH 2                 smtbmc yices                 
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
 4 with helper invariants, so they hold at every depth. The FIFO is proved at
-4 entries under READ_FAST. With both clocks free the free and skew tasks are
-bounded checks that stop short of the first pointer wrap (step 29).
+4 entries under READ_FAST in CI. With both clocks free it is proved by the
+prove_free task, which only ``make formal FORMAL_EXTRA=1`` runs (its row is
+from ``make formal FORMAL_PROOFS=fifo_order_prove_free FORMAL_EXTRA=1`` with
+one job), and in CI the free and skew tasks are bounded checks that stop
+short of the first pointer wrap (step 29).
 
 A task listed in ``dv/known_failures.txt`` prints as KNOWN and does not fail
 the run, because ``formal/run.sh`` reads that file. No proof is listed
@@ -717,13 +727,12 @@ abandoned epoch (with the time base's own assertion on this taken out).
 Weaknesses
 ----------
 
-FIFO proof with free clocks is bounded
+FIFO proof with free clocks runs outside CI
   The FIFO property is proved unbounded at 4 entries with the read clock at
-  least as fast as the write clock, as gnl_fe runs it. With both clocks free
-  it holds to 26 steps in ``make formal`` (27 with late synchronizer samples)
-  and to 30 steps, the first write pointer wrap, in one run outside it. abc
-  pdr did not finish on that model within 18 minutes. A reuse of the FIFO
-  with a slower read clock rests on these bounded checks and on simulation
+  least as fast as the write clock, as gnl_fe runs it, in every ``make
+  formal``. The proof with both clocks free takes 263 to 444 CPU s and runs
+  only with FORMAL_EXTRA=1. In CI a reuse of the FIFO with a slower read
+  clock rests on the free and skew tasks (26 and 27 steps) and on simulation
   (lib_fifo_overflow, fsva_fifo_wr_fast).
 
 The 16-entry FIFO is covered by reasoning and simulation

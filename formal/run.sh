@@ -30,6 +30,13 @@ proofs=(
   "req_ack req_ack cover"
 )
 
+# Proofs too long for CI, run only with FORMAL_EXTRA=1
+if [ "${FORMAL_EXTRA:-0}" = 1 ]; then
+  proofs+=(
+    "fifo_order fifo_order prove_free 3000"
+  )
+fi
+
 # Optional selection by folder or by folder_task
 if [ $# -gt 0 ]; then
   wanted=("$@")

@@ -1,11 +1,13 @@
 [tasks]
 prove
+prove_free
 skew
 free
 cover
 
 [options]
 prove: mode prove
+prove_free: mode prove
 skew: mode bmc
 skew: depth 27
 free: mode bmc
@@ -16,12 +18,14 @@ multiclock on
 
 [engines]
 prove: abc scorr; pdr
+prove_free: abc scorr; pdr
 skew: smtbmc yices
 free: smtbmc yices
 cover: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
+prove_free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 skew: read_slang -DSYNTHESIS -DSKEW gnl_sync_bit_skew.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 free: read_slang -DSYNTHESIS gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
 cover: read_slang -DSYNTHESIS -DREAD_FAST gnl_sync_bit.sv gnl_async_fifo.sv gnl_fifo_order_check.sv --top gnl_fifo_order_check
