@@ -5,7 +5,7 @@ gnl_loop closes the carrier and code loops of every tracking channel. It is a
 small programmable engine: a sequencer walks a hand-written table of
 micro-operations, one per cycle, on a 48-bit fixed-point datapath with a
 pipelined multiplier, a CORDIC unit, an iterative divider and a base-2
-logarithm. Each channel keeps 40 state words of 48 bits in a one-port RAM.
+logarithm. Each channel keeps 48 state words of 48 bits in a one-port RAM.
 The engine runs one task at a time. A task is one of five programs in the
 table (update, reinit, hand-off, seed, status), and it loads the channel's
 state words it needs, computes, stores them back and fires its outputs.
@@ -267,15 +267,30 @@ Channel state
      - prompt amplitude, square root of the signal power, in tap units
    * - 36
      - ``fll``
-     - bit 0 FLL assist wanted, bit 1 lock seen
+     - carrier mode, bits 1:0 mode (0 wait, 1 pull-in, 2 lock), bit 2 weak block, bits 12:8 wait count
    * - 37
      - ``lastfrac``
      - code fraction of the last dump (``dump.code_frac``)
    * - 38
      - ``nhs``
      - signs of the last 20 prompts, newest in bit 0
+   * - 39
+     - ``fcnt``
+     - dumps since the start of the pull-in schedule
+   * - 40, 41
+     - ``fcr``, ``fdt``
+     - frequency block sums, cross and dot
+   * - 42
+     - ``frate``
+     - frequency rate integrator of the pull-in, in ``acc`` units
+   * - 43, 44
+     - ``fsi``, ``fsq``
+     - coherent prompt sum in progress
+   * - 45, 46
+     - ``fpi``, ``fpq``
+     - last complete coherent prompt sum
 
-Word 39 is not used.
+Word 47 is not used.
 
 Units and conventions
 ---------------------
@@ -307,9 +322,9 @@ each task, so a change takes effect from the next dump.
      - PLL integral gain into ``freq``, per ``2^-16`` cycle, times ``2^12``. The
        third integrator gain is ``pll_k2 / 64``.
    * - ``fll_k1``
-     - FLL gain into ``freq``, per ``2^-16`` cycle per millisecond, times ``2^4``
+     - pull-in FLL gain of the widest stage, into ``freq`` per ``2^-16`` cycle per millisecond of frequency error, at each 8 ms block
    * - ``fll_en``
-     - FLL assist allowed (see the FLL hand-over below)
+     - pull-in allowed (see Carrier modes)
    * - ``dll_k1``
      - DLL gain, code rate units per ``2^-14`` chip of discriminator, times ``2^8``
    * - ``alpha_log2``
@@ -322,36 +337,51 @@ Hz and ``T = 1 ms``, the PLL is a third-order loop of bandwidth ``Bn``
 (``w0 = Bn / 0.7845``) with ``pll_k1 = 2.4 w0 R / 16`` and
 ``pll_k2 = 17.6 w0^2 T R``. Its third integrator takes ``pll_k2 / 64`` per
 millisecond, which is the textbook ``w0^3`` at ``Bn = 13.5 Hz`` and stays
-stable for ``Bn`` of 6 Hz and more. A first-order FLL of bandwidth ``Bf`` has
-``fll_k1 = Bf R / 4``. The DLL is first order, its discriminator has a slope of
+stable for ``Bn`` of 6 Hz and more. The pull-in FLL is a second-order loop
+with a damping of 0.707, updated every 8 ms. Its widest stage has a noise
+bandwidth ``Bf`` for ``fll_k1 = Bf R / 12``, and each later stage halves it. The DLL is first order, its discriminator has a slope of
 one per chip for an E-L spacing of one chip, and for bandwidth ``Bd`` we use
 ``dll_k1 = 2^28 Bd T / N``, ``N`` being the samples per millisecond.
 
-The host default is the FLL-assisted L1 loop with an 18 Hz PLL, a 5 Hz FLL and
-a 1 Hz DLL:
+The reset configuration of a channel depends on its band. Both bands get an
+18 Hz PLL, a pull-in FLL that starts at 15 Hz and a 1 Hz DLL. The L5 values
+follow from the formulas with ``R`` five times smaller (``2^32 / 20.46e6``,
+209.9 per Hz) and ``N = 20460``, so each L1 gain is divided by five and
+rounded:
 
 .. list-table::
    :header-rows: 1
 
    * - Field
-     - Default
+     - L1 channel
+     - L5 channel
    * - ``pll_k1``
      - 3612
+     - 722
    * - ``pll_k2``
      - 9725
+     - 1945
    * - ``fll_k1``
      - 1312
+     - 262
    * - ``fll_en``
+     - 1
      - 1
    * - ``dll_k1``
      - 66
+     - 13
    * - ``alpha_log2``
+     - 5
      - 5
    * - ``lock_thresh``
      - 32768
+     - 32768
 
-An L5 channel (``R`` five times smaller, ``N = 20460``) needs its own gains,
-which the host writes.
+The rounding leaves the L5 loops within 1.5% of the L1 bandwidths, except
+the DLL, whose ``dll_k1`` of 13 programs 0.991 Hz. The L5 pull-in FLL runs
+with a damping near 0.79 rather than 0.707, because its rate gain uses a
+shift of 8 where the exact value would be 8.3 (see Pull-in). The register
+package holds these values as ``CH_LOOP_*_RESET`` and ``CH_LOOP_*_RESET_L5``.
 
 Update program
 --------------
@@ -406,34 +436,187 @@ gives ``1.1685e9`` and ``5.3294e9``, stored as ``NZ`` in units of ``2^8``.
 Carrier loop
 ~~~~~~~~~~~~
 
+The phase discriminator and the PLL filter run on every update. ``mode`` and
+``weak`` are fields of ``c.fll`` (see Carrier modes).
+
 .. code-block:: text
 
    (-, mp) = atan(I[3], Q[3])
    qs = (I[3] < 0) ? -Q[3] : Q[3]
    ep = mul(div(qs, c.samp << 1), 20861, 16)
-   cross = mul(c.pi, Q[3], 0) - mul(c.pq, I[3], 0)
-   dot   = mul(c.pi, I[3], 0) + mul(c.pq, Q[3], 0)
-   (ef, -) = atan(dot, cross)
-   fon = g.fll_en and (c.fll & 1) and (c.npow >= 16) and (c.pavg > ((nz << 3) - nz))
-   t2 = mul(g.pll_k2, ep, 12)
-   c.acc = fon ? c.acc : c.acc + t2
-   c.freq = ((c.freq + t2) + (c.acc >> 6)) + (fon ? mul(g.fll_k1, ef, 4) : 0)
-   r = sat((c.freq >> 8) + mul(g.pll_k1, ep, 12), 32)
+   mode = c.fll & 3;  weak = (c.fll >> 2) & 1;  cnt = (c.fll >> 8) & 31
+   if mode == 1 and g.fll_en == 0:  mode = 0
+   t1 = weak ? 0 : mul(g.pll_k1, ep, 12)
+   t2 = weak ? 0 : mul(g.pll_k2, ep, 12)
+   if mode == 2 and weak == 0:  c.acc = c.acc + t2
+   ramp = (mode == 1) ? c.frate : c.acc
+   c.freq = (c.freq + t2) + (ramp >> 6)
+   if mode == 1:  pull-in step (below)
+   r = sat((c.freq >> 8) + t1, 32)
    c.rate = r
+   c.fll = mode + (weak << 2) + (cnt << 8)
 
 The phase discriminator is the decision-directed ``Q sign(I) / A``. The
 divider returns ``qs / 2A`` in ``2^-16`` units, limited to plus or minus one,
 and ``20861 = round(2^16 / pi)`` turns it into ``2^-16`` cycle, so ``ep`` is
 the phase error in cycles with a slope of one at any C/N0 and a limit of two
 radians. At 30 dB-Hz its noise for the same slope is about 20% below that of
-the two-quadrant arctangent, whose slope also falls to about 0.6 there. Both
-``qs`` and ``ef`` ignore data bit flips (``atan`` folds into the right half
-plane). After a reinit the previous prompt is zero and ``ef`` is 0. The
+the two-quadrant arctangent, whose slope also falls to about 0.6 there. The
 magnitude ``mp`` feeds the half-cycle check.
 
 ``acc`` makes the PLL third order, so a constant Doppler rate (20 Hz/s) leaves
-no static phase error. While the FLL assist runs, ``acc`` holds its value,
-because a phase error that rotates during pull-in would only wind it up.
+no static phase error. It integrates only in lock mode and only while the
+last block was not weak. In the other states it holds its value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``acc``
+     - Rate applied to ``freq`` every dump
+   * - Lock, block not weak
+     - ``acc + t2``
+     - ``acc >> 6``
+   * - Lock or wait, weak block (signal gone)
+     - held
+     - ``acc >> 6``, with ``t1 = t2 = 0``, so the NCO coasts on the last frequency and ramp
+   * - Wait (PLL not yet locked)
+     - held
+     - ``acc >> 6``
+   * - Pull-in (frequency assist acting)
+     - held, then loaded with ``frate`` at the hand-over
+     - ``frate >> 6``
+
+A phase error that rotates during pull-in, or noise while the signal is gone,
+would otherwise wind ``acc`` up, and the PLL would then carry a false Doppler
+rate into lock.
+
+Pull-in
+~~~~~~~
+
+A hand-off puts the carrier within half a Doppler bin (242 Hz) of the signal.
+The pull-in stage is a second-order FLL that works alongside the PLL and
+narrows in four stages. The discriminator is the four-quadrant angle between
+consecutive coherent prompt sums, summed over 8 ms blocks, so its range is
+plus or minus 500 Hz with 1 ms sums. A data bit flip between two sums turns
+one product of the twenty in a bit around, which lowers the mean slope by
+about 5% and never folds the angle. After 192 ms the sums grow to 4 ms,
+which cuts the discriminator noise by more than four and narrows its range
+to plus or minus 125 Hz, by then several times the remaining error. The
+rate integrator ``frate`` follows a Doppler ramp, so the 20 Hz/s ramp leaves
+no static frequency error.
+
+The step runs on every update in pull-in mode, after ``c.freq`` is updated as
+above, with ``n = c.fcnt``:
+
+.. code-block:: text
+
+   clen = (n >= 192) ? 4 : 1
+   if n == 192:  c.fpi = 0;  c.fpq = 0
+   c.fsi = c.fsi + I[3];  c.fsq = c.fsq + Q[3]
+   if (n mod clen) == clen - 1:
+       c.fcr = (c.fcr + mul(c.fpi, c.fsq, 0)) - mul(c.fpq, c.fsi, 0)
+       c.fdt = (c.fdt + mul(c.fpi, c.fsi, 0)) + mul(c.fpq, c.fsq, 0)
+       c.fpi = c.fsi;  c.fpq = c.fsq;  c.fsi = 0;  c.fsq = 0
+   if (n mod 8) == 7:
+       blk = n >> 3
+       (a, -) = atan(c.fdt, c.fcr)
+       a4 = a            if c.fdt >= 0
+            a + 32768    if c.fdt < 0 and c.fcr >= 0
+            a - 32768    otherwise
+       e  = (clen == 4) ? (a4 >> 2) : a4
+       st = (log2(blk + 8) >> 16) - 3
+       kf = g.fll_k1 >> st
+       kr = mul(kf, kf, KS)          KS = 10 (L1) or 8 (L5)
+       if weak == 0:
+           c.freq  = c.freq + mul(kf, e, 0)
+           c.frate = c.frate + mul(kr, e, 0)
+       c.fcr = 0;  c.fdt = 0
+       if blk == 119:  mode = 0;  c.acc = c.frate;  cnt = 0
+   c.fcnt = n + 1
+
+``e`` is the frequency error in ``2^-16`` cycle per millisecond (65.536 per
+Hz). The stage ``st`` is 0 for blocks 0 to 7, 1 for blocks 8 to 23, 2 for
+blocks 24 to 55 and 3 for blocks 56 to 119, so each stage lasts twice as
+long as the one before at half its bandwidth. With the L1 default the
+stages have noise bandwidths of 15, 7.5, 3.75 and 1.9 Hz. The schedule ends
+after block 119 (960 ms), and the channel goes to wait mode. Lock declared
+at any block end ends it earlier (see Carrier modes). Both hand-overs load
+``acc`` with ``frate``, so the PLL starts with the ramp the FLL measured.
+
+The gains come from the continuous loop ``f' = 1.414 w0 e + v``,
+``v' = w0^2 e`` updated every ``Tu = 8 ms``. The frequency step is
+``1.414 w0 Tu R 2^8 / 65.536`` in ``freq`` units per unit of ``e``, which is
+``fll_k1`` for ``fll_k1 = Bf R / 12`` and ``w0 = Bf / 0.53``. The rate step in
+``acc`` units (``2^14`` per rate unit per millisecond) is ``w0^2 Tu R / 4``,
+and at L1 that equals ``kf^2 / 2^10`` for any stage. At L5 the same shift of
+10 would overdamp the loop (damping 2.2), so L5 uses 8, which gives 0.79.
+
+Carrier modes
+~~~~~~~~~~~~~
+
+``c.fll`` holds the carrier mode, the weak flag of the last block and the
+wait count. A reinit sets pull-in mode (``fcnt = 0``) after a hand-off start
+and wait mode after any other, with the weak flag and count clear.
+
+* Pull-in (1): FLL and PLL both act, ``acc`` holds. Ends with lock or at
+  the end of the schedule. With ``fll_en = 0`` the next update turns it into
+  wait mode.
+* Wait (0): the PLL acts alone, ``acc`` holds. Ends with lock, or after 25
+  blocks of 20 ms that were not weak (500 ms with a signal present) with a
+  return to pull-in at stage 2 when ``fll_en`` is set.
+* Lock (2): the PLL acts alone and ``acc`` integrates. Ends when the lock
+  metric falls below half the threshold.
+
+The checks run at each block end, after the lock metric is updated, in this
+order, with ``nz`` from the signal power step and ``c.wbp`` before it is
+cleared:
+
+.. code-block:: text
+
+   weak = c.wbp < ((nz << 4) + (nz << 3)) + nz          mean below 1.25 nz
+   cnt = (c.fll >> 8) & 31
+   if mode == 2:
+       if c.lockm < (g.lock_thresh >> 1):  mode = 0;  cnt = 0
+   else if c.lockm > g.lock_thresh:
+       if mode == 1:  c.acc = c.frate
+       mode = 2
+   else if mode == 0 and weak == 0:
+       cnt = cnt + 1
+       if cnt >= 25 and g.fll_en:
+           mode = 1;  cnt = 0;  c.fcnt = 192;  c.frate = c.acc
+           c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
+   c.fll = mode + (weak << 2) + (cnt << 8)
+
+A block is weak when its mean prompt power is below 1.25 times the noise
+power, which a present signal of 30 dB-Hz (mean 2 ``nz``) gives in about 3%
+of blocks and an absent one (mean ``nz``, deviation 0.22 ``nz``) in about 87%.
+A weak block freezes both loops for the next 20 ms, and wait mode does not
+count it, so a signal that is gone for 500 ms leaves the channel coasting in
+wait mode with ``acc`` and ``freq`` unchanged, and the PLL relocks from there
+when the signal returns.
+
+Pull-in range and lock time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop claims lock from a hand-off down to 33 dB-Hz. That is about where a
+64 ms search dwell verifies. With 64 ms of non-coherent search, verification
+tests of V = 20 ms (the register's limit), two of three tests, and a
+threshold that gives a noise cell the same 2.0% chance per test as the
+default alpha of 2.5 gives at V = 3 (alpha = 1.51 at V = 20), the
+noncentral chi-square puts the chance of finding and verifying the signal at
+82% at 33 dB-Hz, 92% at 33.5 dB-Hz and 47% at 32 dB-Hz. These figures take
+3.5 dB of correlation loss (half a code bin, Doppler scalloping and 3-bit
+quantization), which puts the 10 ms search of the detection target at 90% at
+38.8 dB-Hz, its measured margin. Below 33 dB-Hz a hand-off is possible, but
+the loop makes no claim there.
+
+From a hand-off 242 Hz or 100 Hz off, with a 20 Hz/s ramp, the channel
+declares lock within 1.2 s at 35 dB-Hz and within 1.5 s at 33 dB-Hz, and
+then holds it. A locked channel at 35 dB-Hz whose signal is gone for 500 ms
+declares lock again within 0.3 s of the signal's return, without a pull-in.
+The acquisition job's confirmation window (``confirm_ms``) must be at least
+the lock time for a weak signal to confirm.
 
 Code loop
 ~~~~~~~~~
@@ -444,7 +627,7 @@ Code loop
    pl = mul(I[4], I[4], 0) + mul(Q[4], Q[4], 0)
    D  = div(pe - pl, s << 3)
    aid = mul(r, A, 37)        A = 89246074 (L1) or 1195121335 (L5)
-   code = satu((aid + c.cbase) + mul(g.dll_k1, D, 8), 32)
+   code = satu((aid + c.cbase) + (weak ? 0 : mul(g.dll_k1, D, 8)), 32)
    c.dlld = D
 
 For an E-L spacing of one chip ``pe - pl = 2 s e`` near the tracking point,
@@ -521,27 +704,8 @@ When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
            65535                     if den <= 0
            satu(mul(log2(num) - log2(den), 197283, 24) + 7680, 16)   otherwise
    c.lockm = c.lockm + ((lk - c.lockm) >> 2)
-   c.fll = 2                      if c.lockm > g.lock_thresh
-           3                      if (c.fll & 2) and c.lockm < (g.lock_thresh >> 1)
-           c.fll                  otherwise
+   carrier mode checks (see Carrier modes)
    c.si = c.sq = c.wbp = 0
-
-FLL hand-over
-~~~~~~~~~~~~~
-
-The FLL assist pulls the frequency in after a start and after a loss of lock,
-and stays out while the PLL holds lock. Every reinit sets ``c.fll = 1``. The
-first block end whose lock metric passes ``lock_thresh`` takes the assist out
-(``c.fll = 2``). If the metric later falls below half the threshold, lock is
-taken as lost and the assist comes back (``c.fll = 3``) until the next lock.
-
-On top of that, ``fon`` lets the assist act only on a strong enough signal,
-with ``pavg`` above seven times the noise (``s`` above ``6 nz``, about
-38 dB-Hz) and at least 16 dumps in ``pavg``. A 1 ms frequency discriminator is
-almost pure noise at 30 dB-Hz. There even a 1 Hz assist kicks the NCO by
-half a hertz every millisecond, far more than the PLL's own integrator adds,
-and an assist that runs until the first lock slips many of the 300 ms runs at
-30 dB-Hz. Below about 38 dB-Hz the PLL therefore pulls in alone.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
@@ -604,15 +768,16 @@ With ``rc``, ``kc`` the committed carrier and code rates (``rc`` signed 32-bit,
 
    c.gen = gen;  c.rate = rc;  c.freq = rc << 8
    c.cbase = kc - mul(rc, A, 37)
-   c.mu = -1;  c.samp = 4096;  c.fll = 1
+   c.mu = -1;  c.samp = 4096
+   c.fll = (c.conf & 32) ? 1 : 0        pull-in after a hand-off start
    every other word zero, except:
    c.sync = (c.sync & 64) ? (c.sync & 63) : 0
    c.conf = (c.conf & 32) ? (16 + (c.conf & 7)) : 0
 
 So a start that follows a hand-off arms the confirmation, and a start that
 follows a seed keeps the seeded bit sync and edge. Any other reinit clears
-both. During the reset sweep ``gen``, ``rc`` and ``kc`` are 0 and ``sync`` and
-``conf`` are cleared. The phases of ``i_reinit_nco`` are not used.
+both. During the reset sweep ``gen``, ``rc`` and ``kc`` are 0 and ``sync``,
+``conf`` and ``fll`` are cleared. The phases of ``i_reinit_nco`` are not used.
 
 Hand-off program
 ----------------
@@ -797,7 +962,7 @@ floating-point expectations.
    * - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45``
      - DLL noise bandwidth at 30, 35 and 45 dB-Hz within 25% of the programmed value, from long runs on model-made dumps
    * - ``loop_fll_pullin``
-     - four hand-offs at 35 dB-Hz started 30 Hz off lock and stay locked (fails, see Limits)
+     - four hand-offs at 35 dB-Hz started 30 Hz off lock and stay locked
    * - ``loop_halfslip``
      - a half-cycle slip at mid-bit after bit sync is counted once
    * - ``loop_bitsync``
@@ -823,8 +988,8 @@ Limits
   own tap noise, shift ``s`` by the difference, so the loop gains no longer
   match the programmed bandwidths. A tap noise of ``sqrt(nz / 2)`` per
   component (24,171 at L1, 51,620 at L5) matches the receiver.
-* The FLL assist is held off below about 38 dB-Hz, where the PLL pulls in
-  alone.
+* The weak-block test uses the same ``nz`` as the loop gains, so a testbench
+  with another tap noise moves its threshold too.
 * The hand-off treats the acquisition and tracking streams as having the same
   filter delay.
 * Bit sync is a race of 20 counters to 32 sign changes while locked. It is
