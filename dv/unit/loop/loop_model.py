@@ -23,6 +23,14 @@ SAMP_START = 4096
 INV_PI = 20861
 ELAPSED_MAX = (1 << 28) - 1
 
+# Carrier modes and the pull-in schedule
+MODE_WAIT, MODE_PULL, MODE_LOCK = 0, 1, 2
+PULL_LONG_SUMS = 192
+PULL_LAST_BLOCK = 119
+WAIT_BLOCKS = 25
+RATE_SHIFT = (10, 8)
+HALF_CYCLE = 32768
+
 ATAN_TABLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(16)]
 LOG2_TABLE = [round(2 ** 16 * (math.log2(1 + (i + 0.5) / 64) - (i + 0.5) / 64)) for i in range(64)]
 KINV = 39797
@@ -161,13 +169,19 @@ class Channel:
         self.pavg = 0
         self.npow = 0
         self.samp = SAMP_START
-        self.fll = 1
         self.lastfrac = 0
         self.nhs = 0
+        self.fcnt = 0
+        self.fcr = self.fdt = 0
+        self.frate = 0
+        self.fsi = self.fsq = 0
+        self.fpi = self.fpq = 0
         if sweep:
             self.sync = 0
             self.conf = 0
+            self.fll = 0
         else:
+            self.fll = MODE_PULL if getattr(self, "conf", 0) & 32 else MODE_WAIT
             sync = getattr(self, "sync", 0)
             self.sync = (sync & 63) if sync & 64 else 0
             conf = getattr(self, "conf", 0)
@@ -223,18 +237,22 @@ class LoopModel:
         _, magp = atan2c(ip, qp)
         qs = -qp if ip < 0 else qp
         ep = mul(div(qs, wrap48(c.samp << 1)), INV_PI, 16)
-        cross = s48(mul(c.pi, qp, 0) - mul(c.pq, ip, 0))
-        dot = s48(mul(c.pi, ip, 0) + mul(c.pq, qp, 0))
-        ef, _ = atan2c(dot, cross)
-        fon = cfg["fll_en"] and (c.fll & 1) and c.npow >= 16 and c.pavg > s48(wrap48(nz << 3) - nz)
-        t2 = mul(cfg["pll_k2"], ep, 12)
-        if not fon:
+        mode = c.fll & 3
+        weak = (c.fll >> 2) & 1
+        cnt = (c.fll >> 8) & 31
+        if mode == MODE_PULL and not cfg["fll_en"]:
+            mode = MODE_WAIT
+        t1 = 0 if weak else mul(cfg["pll_k1"], ep, 12)
+        t2 = 0 if weak else mul(cfg["pll_k2"], ep, 12)
+        if mode == MODE_LOCK and not weak:
             c.acc = s48(c.acc + t2)
-        tf = mul(cfg["fll_k1"], ef, 4) if fon else 0
-        t1 = mul(cfg["pll_k1"], ep, 12)
-        c.freq = s48(s48(s48(c.freq + t2) + (c.acc >> 6)) + tf)
+        ramp = c.frate if mode == MODE_PULL else c.acc
+        c.freq = s48(s48(c.freq + t2) + (ramp >> 6))
+        if mode == MODE_PULL:
+            mode, cnt = self._pull_in(c, cfg, band, ip, qp, weak, mode, cnt)
         r = sat(s48((c.freq >> 8) + t1), 32)
         c.rate = r
+        c.fll = mode + (weak << 2) + (cnt << 8)
 
         # Code loop
         ie, qe = tap(d, TAP_E)
@@ -244,7 +262,7 @@ class LoopModel:
         dd = div(s48(pe - pl), wrap48(spow << 3))
         c.dlld = dd
         aid = mul(r, AID_L5 if band else AID_L1, 37)
-        code = satu(s48(s48(aid + c.cbase) + mul(cfg["dll_k1"], dd, 8)), 32)
+        code = satu(s48(s48(aid + c.cbase) + (0 if weak else mul(cfg["dll_k1"], dd, 8))), 32)
         out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
 
         # Bit synchronization, from the NH20 code on L5
@@ -307,11 +325,7 @@ class LoopModel:
                 cn0 = satu(mul(ld, DB_SCALE, 24) + 7680, 16)
             c.cn0 = cn0
             c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
-            thr = cfg["lock_thresh"]
-            if c.lockm > thr:
-                c.fll = 2
-            elif (c.fll & 2) and c.lockm < (thr >> 1):
-                c.fll = 3
+            self._carrier_mode(c, cfg, nz)
             c.si = c.sq = c.wbp = 0
 
         # Half-cycle check
@@ -331,6 +345,64 @@ class LoopModel:
 
         self._after_sums(c, cfg, d, ip, band, out)
         return out
+
+    def _pull_in(self, c, cfg, band, ip, qp, weak, mode, cnt):
+        """One update of the pull-in FLL, after freq has taken its PLL terms."""
+        n = c.fcnt
+        clen = 4 if n >= PULL_LONG_SUMS else 1
+        if n == PULL_LONG_SUMS:
+            c.fpi = c.fpq = 0
+        c.fsi = s48(c.fsi + ip)
+        c.fsq = s48(c.fsq + qp)
+        if n % clen == clen - 1:
+            c.fcr = s48(s48(c.fcr + mul(c.fpi, c.fsq, 0)) - mul(c.fpq, c.fsi, 0))
+            c.fdt = s48(s48(c.fdt + mul(c.fpi, c.fsi, 0)) + mul(c.fpq, c.fsq, 0))
+            c.fpi, c.fpq = c.fsi, c.fsq
+            c.fsi = c.fsq = 0
+        if n % 8 == 7:
+            blk = n >> 3
+            a, _ = atan2c(c.fdt, c.fcr)
+            if c.fdt >= 0:
+                a4 = a
+            elif c.fcr >= 0:
+                a4 = a + HALF_CYCLE
+            else:
+                a4 = a - HALF_CYCLE
+            e = (a4 >> 2) if clen == 4 else a4
+            st = (log2q(blk + 8) >> 16) - 3
+            kf = cfg["fll_k1"] >> st
+            kr = mul(kf, kf, RATE_SHIFT[band])
+            if not weak:
+                c.freq = s48(c.freq + mul(kf, e, 0))
+                c.frate = s48(c.frate + mul(kr, e, 0))
+            c.fcr = c.fdt = 0
+            if blk == PULL_LAST_BLOCK:
+                mode, cnt = MODE_WAIT, 0
+                c.acc = c.frate
+        c.fcnt = n + 1
+        return mode, cnt
+
+    def _carrier_mode(self, c, cfg, nz):
+        """Carrier mode checks at a block end, after the lock metric."""
+        weak = 1 if c.wbp < s48(s48(wrap48(nz << 4) + wrap48(nz << 3)) + nz) else 0
+        mode = c.fll & 3
+        cnt = (c.fll >> 8) & 31
+        thr = cfg["lock_thresh"]
+        if mode == MODE_LOCK:
+            if c.lockm < (thr >> 1):
+                mode, cnt = MODE_WAIT, 0
+        elif c.lockm > thr:
+            if mode == MODE_PULL:
+                c.acc = c.frate
+            mode = MODE_LOCK
+        elif mode == MODE_WAIT and not weak:
+            cnt += 1
+            if cnt >= WAIT_BLOCKS and cfg["fll_en"]:
+                mode, cnt = MODE_PULL, 0
+                c.fcnt = PULL_LONG_SUMS
+                c.frate = c.acc
+                c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
+        c.fll = mode + (weak << 2) + (cnt << 8)
 
     def _after_sums(self, c, cfg, d, ip, band, out):
         qp = tap(d, TAP_P)[1]
