@@ -4,15 +4,20 @@
 import argparse
 import json
 import math
+import pathlib
+import sys
 
 import numpy as np
 
 import track_signal as sig
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "unit" / "loop"))
+import gen_loop  # noqa: E402
+
 TAPS = (256, 128, 128, 0, -128, -128, -256)
 
-# Host default loop: 18 Hz third-order PLL, 5 Hz FLL assist, 1 Hz DLL at L1
-LOOP = dict(pll_k1=3612, pll_k2=9725, fll_k1=1312, dll_k1=66, alpha_log2=5, lock_thresh=32768)
+# Host default loop, the L1 reset configuration of the register package
+LOOP = {key: value for key, value in gen_loop.reset_loop_cfg(0).items() if key != "fll_en"}
 
 # Channel starts are spread over the first millisecond so that their dumps do not arrive together
 START_PAIR = 64

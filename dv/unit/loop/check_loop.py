@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import loop_model as lm  # noqa: E402
 
 F_L1 = 1575.42e6
+FS_L1 = 4.092e6
 SC_RATE = 40.92e6
 MS_SC = 40920
 
@@ -119,7 +120,6 @@ def check_seed(scn, fail):
     print("seed: refusal before bit sync and two starts checked")
 
 
-FS_L1 = 4.092e6
 T_DUMP = 1e-3
 SETTLE_MS = 1000
 
@@ -208,6 +208,154 @@ def check_fll_pullin(scn, fail):
             fail("%s: frequency error %.1f Hz at the end" % (tag, end_err))
     if len(confirms) != len(scn["channels"]):
         fail("fll_pullin: %d confirmations for %d hand-offs" % (len(confirms), len(scn["channels"])))
+
+
+FREQ_AVG_MS = 100
+
+
+def run_locks(scn):
+    """Lock flag of every dump of every run, from the correlation records, in dump order."""
+    by_run = {r["index"]: {} for r in scn["runs"]}
+    for ch, gen, ms, locked, cn0 in records("K"):
+        index, n = divmod(ms, 100000)
+        if index in by_run:
+            by_run[index][n] = (locked, cn0)
+    out = {}
+    for run in scn["runs"]:
+        got = by_run[run["index"]]
+        out[run["index"]] = [got.get(n, (None, 0)) for n in range(run["dumps"])]
+    return out
+
+
+def lock_figures(run, flags, start):
+    """First lock at or after dump start, and whether lock then holds for the run's hold time."""
+    first = next((n for n in range(start, len(flags)) if flags[n][0] == 1), None)
+    if first is None:
+        return None, False
+    held = all(f[0] == 1 for f in flags[first:first + run["hold_ms"]]) and len(flags) >= first + run["hold_ms"]
+    return first - start, held
+
+
+def pullin_summary(scn, fail, start_of, tag_of):
+    locks = run_locks(scn)
+    times, worst_dev, held_runs = [], 0.0, 0
+    for run in scn["runs"]:
+        flags = locks[run["index"]]
+        tag = tag_of(run)
+        if any(f[0] is None for f in flags):
+            fail("%s: %d of %d correlation records missing" % (tag, sum(f[0] is None for f in flags), len(flags)))
+            continue
+        lock_ms, held = lock_figures(run, flags, start_of(run))
+        if lock_ms is None:
+            fail("%s: no lock in %d ms" % (tag, len(flags) - start_of(run)))
+            continue
+        times.append(lock_ms)
+        held_runs += held and lock_ms <= scn["lock_limit_ms"]
+        worst_dev = max(worst_dev, run["phase_dev"])
+        tail = [t["freq_err"] for t in run["trace"] if t["n"] >= run["dumps"] - FREQ_AVG_MS]
+        end_err = float(np.mean(tail))
+        if lock_ms > scn["lock_limit_ms"]:
+            fail("%s: lock after %d ms, limit %d" % (tag, lock_ms, scn["lock_limit_ms"]))
+        if not held:
+            fail("%s: locked at %d ms but lost lock within %d ms" % (tag, lock_ms, run["hold_ms"]))
+        if run["phase_dev"] >= 0.5:
+            fail("%s: carrier phase moved %.2f cycle while locked" % (tag, run["phase_dev"]))
+        if abs(end_err) > FREQ_TOL_HZ:
+            fail("%s: mean frequency error %.1f Hz over the last %d ms" % (tag, end_err, FREQ_AVG_MS))
+    if times:
+        times = np.array(times)
+        print("%d runs at %.0f dB-Hz: %d locked, after %d ms median, %d ms at the 90th percentile, %d ms worst; "
+              "%d locked within %d ms and held lock for %d ms; largest carrier phase movement while locked %.2f cycle"
+              % (len(scn["runs"]), scn["cn0"], len(times), np.median(times), np.percentile(times, 90), times.max(),
+                 held_runs, scn["lock_limit_ms"], scn["runs"][0]["hold_ms"], worst_dev))
+    return locks
+
+
+def check_pullin(scn, fail):
+    locks = pullin_summary(scn, fail, lambda run: 0,
+                           lambda run: "run %d (channel %d, %+.0f Hz off, %.1f Hz/s)" % (
+                               run["index"], run["ch"], run["offset"], run["ramp"]))
+    confirms = records("F")
+    locked_runs = sum(1 for r in scn["runs"] if any(f[0] == 1 for f in locks[r["index"]]))
+    if len(confirms) != locked_runs:
+        fail("pullin: %d confirmations for %d hand-offs that locked" % (len(confirms), locked_runs))
+    for run in scn["runs"]:
+        print("run %2d channel %d %+6.0f Hz %+5.1f Hz/s: lock at %s ms, %d dumps" % (
+            run["index"], run["ch"], run["offset"], run["ramp"], run["lock_ms"], run["dumps"]))
+
+
+def run_updates(scn):
+    """Carrier and code rates of every run's updates, from the update records. A run's first dump
+    is partial, so update k belongs to dump k + 1."""
+    by_key = {}
+    for ch, gen, carr, code in records("U"):
+        by_key.setdefault((ch, gen), []).append((signed(carr), code))
+    return {run["index"]: by_key.get((run["ch"], run["gen"]), []) for run in scn["runs"]}
+
+
+def check_outage(scn, fail):
+    pullin_summary(scn, fail, lambda run: run["events"][-1][0],
+                   lambda run: "run %d (channel %d) after a %d ms gap" % (run["index"], run["ch"], scn["gap_ms"]))
+    updates = run_updates(scn)
+    for run in scn["runs"]:
+        tag = "run %d (channel %d)" % (run["index"], run["ch"])
+        gone, back = run["events"][0][0], run["events"][-1][0]
+        trace = {t["n"]: t for t in run["trace"]}
+        upd = updates[run["index"]]
+        if len(upd) != run["dumps"] - 1:
+            fail("%s: %d updates for %d dumps" % (tag, len(upd), run["dumps"]))
+            continue
+        if not trace[gone - 1]["locked"]:
+            fail("%s: not locked when the signal went" % tag)
+
+        # Dumps taken with the weak flag of the block before them set
+        weak = [n for n in range(gone, back + 1) if (trace[n - 1]["fll"] >> 2) & 1]
+        cbase = lm.s48(run["start_code"] - lm.mul(run["start_carr"], lm.AID_L1, 37))
+        frozen_code = sum(1 for n in weak if upd[n - 1][1] != lm.s48(lm.mul(upd[n - 1][0], lm.AID_L1, 37) + cbase))
+        steps = [upd[n - 1][0] - upd[n - 2][0] for n in weak if n - 1 in weak]
+        bent = sum(1 for a, b in zip(steps, steps[1:]) if abs(b - a) > 1)
+        acc = [trace[n]["acc"] for n in weak]
+        pulled = [n for n in range(gone, run["dumps"]) if trace[n]["fll"] & 3 == lm.MODE_PULL]
+        ramp_hz = (trace[back]["acc"] / 2 ** 14) * 1e3 * FS_L1 / 2 ** 32
+        print("%s: %d weak dumps in the %d ms gap, acc moved %d units there, %d code rates off the carrier "
+              "aiding, %d carrier rate steps off a straight coast; at the return frequency error %+.2f Hz, acc "
+              "%+.2f Hz/s against the true %+.1f Hz/s; lock again %s ms after the return"
+              % (tag, len(weak), back - gone, max(acc) - min(acc) if acc else 0, frozen_code, bent,
+                 trace[back]["freq_err"], ramp_hz, run["ramp"], run["lock_ms"]))
+        if len(weak) < (back - gone) // 2:
+            fail("%s: only %d of %d dumps in the gap were held as weak" % (tag, len(weak), back - gone))
+        if frozen_code or bent:
+            fail("%s: the loops moved while the signal was gone (%d code, %d carrier)" % (tag, frozen_code, bent))
+        if acc and max(acc) != min(acc):
+            fail("%s: acc moved by %d while the signal was gone" % (tag, max(acc) - min(acc)))
+        if pulled:
+            fail("%s: pull-in started at dump %d after the gap" % (tag, pulled[0]))
+
+
+# Reset loop configuration of each band, as the loop specification's table gives it
+SPEC_RESET = {
+    0: dict(pll_k1=3612, pll_k2=9725, fll_k1=1312, fll_en=1, dll_k1=66, alpha_log2=5, lock_thresh=32768),
+    1: dict(pll_k1=722, pll_k2=1945, fll_k1=262, fll_en=1, dll_k1=13, alpha_log2=5, lock_thresh=32768),
+}
+
+
+def check_reset_gains(scn, fail):
+    for band, want in SPEC_RESET.items():
+        got = scn["reset"][str(band)]
+        wrong = {k: (got.get(k), v) for k, v in want.items() if got.get(k) != v}
+        print("%s reset configuration in the register package: %s" % ("L5" if band else "L1", got))
+        if wrong:
+            fail("%s reset configuration differs from the specification (package, specification): %s"
+                 % ("L5" if band else "L1", wrong))
+    pullin_summary(scn, fail, lambda run: 0, lambda run: "run %d (%s channel %d, %+.1f Hz off)" % (
+        run["index"], "L5" if run["band"] else "L1", run["ch"], run["offset"]))
+    for band in (0, 1):
+        runs = [r for r in scn["runs"] if r["band"] == band]
+        errs = np.array([t["code_err"] for r in runs for t in r["trace"] if r["held_from"] is not None
+                         and t["n"] >= r["held_from"]])
+        print("%s with its reset loop configuration: %d runs, lock after %s ms, RMS code error while locked "
+              "%.4f chip" % ("L5" if band else "L1", len(runs), [r["lock_ms"] for r in runs],
+                             float(np.sqrt(np.mean(errs ** 2))) if len(errs) else float("nan")))
 
 
 def check_halfslip(scn, fail):

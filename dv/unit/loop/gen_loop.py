@@ -5,6 +5,7 @@ import argparse
 import json
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -38,6 +39,34 @@ def gains(fs, pll_bn, fll_bn, dll_bn):
     kd = round(2 ** 28 * dll_bn * 1e-3 / (fs * 1e-3))
     return dict(pll_k1=min(k1, 65535), pll_k2=min(k2, 65535), fll_k1=min(kf, 65535),
                 dll_k1=min(kd, 65535))
+
+
+REG_PKG = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "pkg", "gnl_reg_pkg.sv")
+CFG_KEYS = ("pll_k1", "pll_k2", "fll_k1", "dll_k1", "alpha_log2", "lock_thresh", "fll_en")
+
+
+def reset_loop_cfg(band):
+    """Loop configuration a channel of the band holds after reset, decoded from the register
+    package's reset words with the field positions the package gives."""
+    text = open(REG_PKG).read()
+    words = {name: int(value.replace("_", ""), 16) for name, value in re.findall(
+        r"localparam logic \[31:0\] CH_LOOP_(\w+?_RESET(?:_L5)?) = 32'h([0-9A-Fa-f_]+);", text)}
+    layout = {}
+    for reg, field, kind, pos in re.findall(r"localparam int unsigned CH_LOOP_([A-Z]+)_(\w+?)_(LSB|BIT) = (\d+);",
+                                            text):
+        key = field.lower() if field.lower() in CFG_KEYS else "%s_%s" % (reg.lower(), field.lower())
+        layout.setdefault(reg, []).append((int(pos), kind, key))
+    cfg = {}
+    for reg, fields in layout.items():
+        word = words["%s_RESET%s" % (reg, "_L5" if band else "")]
+        fields.sort()
+        for i, (pos, kind, key) in enumerate(fields):
+            top = 1 if kind == "BIT" else (fields[i + 1][0] if i + 1 < len(fields) else 32) - pos
+            cfg[key] = (word >> pos) & ((1 << top) - 1)
+    missing = set(CFG_KEYS) - set(cfg)
+    if missing:
+        raise SystemExit("reset loop configuration lacks %s" % sorted(missing))
+    return cfg
 
 
 def start_line(s):
@@ -125,7 +154,7 @@ class SimChannel:
 
     def __init__(self, rng, ch, band, cn0_dbhz, dopp_hz, ramp_hz_s, sigma=None,
                  data=True, bit_offset=7, amp_taps=None, code_err=0.0, phase=0.3, fast_noise=False,
-                 noise=True, nh=False):
+                 noise=True, nh=False, ms_base=0):
         self.rng = rng
         self.ch = ch
         self.band = band
@@ -145,6 +174,8 @@ class SimChannel:
         self.fast_noise = fast_noise
         self.noise = noise
         self.nh = nh
+        self.ms_base = ms_base
+        self.gain = 1.0
         self.n = 0
 
     def step(self, carr_rate, code_rate, gen, partial=False):
@@ -160,7 +191,7 @@ class SimChannel:
         elif self.data:
             bit = self.bits[(self.n + self.bit_offset) // 20]
         d = {"ch": self.ch, "gen": gen, "band": self.band, "partial": int(partial),
-             "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.n,
+             "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.ms_base + self.n,
              "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF,
              "code_frac": (self.n * 0x9E3779B9) % max(1, code_rate & 0xFFFFFFFF)}
         ti, tq = [], []
@@ -171,7 +202,7 @@ class SimChannel:
             r = max(0.0, 1.0 - abs(self.code_err - TAP_OFFSETS[k]))
             if self.amp_taps is not None:
                 r = self.amp_taps[k]
-            s = self.amp * bit * r * att
+            s = self.amp * self.gain * bit * r * att
             if noise is None:
                 vi = s * math.cos(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
                 vq = s * math.sin(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
@@ -228,6 +259,145 @@ def default_cfg(band, lock=int(0.6 * 65536), alpha=4, pll=18.0, fll=5.0, dll=1.0
     g = gains(fs, pll, fll, dll)
     g.update(alpha_log2=alpha, lock_thresh=lock, fll_en=1)
     return g
+
+
+# Hand-offs as gnl_det makes them: 484.375 Hz bins around a centre in 2.046 Msps rate units
+DOPP_BIN_HZ = 484.375
+ACQ_RATE = 2.046e6
+HANDOFF_DELAY_SC = 70 * MS_SC
+TRACE_EVERY = 10
+STATE_WORDS = ("freq", "acc", "frate", "fll", "fcnt", "lockm")
+
+
+def handoff_request(rng, job, ch, freq_hz, snap_sc):
+    """A hand-off whose Doppler bin centre is freq_hz, with a random bin and code bin."""
+    dopp = int(rng.integers(-32, 32))
+    centre = int(round((freq_hz - dopp * DOPP_BIN_HZ) * 2 ** 32 / ACQ_RATE))
+    return dict(job=job, ch=ch, bin=int(rng.integers(0, 2046)), dopp=dopp, centre=centre, snap_sc=snap_sc)
+
+
+class Run:
+    """One seeded channel run, from its start to its stop rule."""
+
+    def __init__(self, index, spec):
+        self.index = index
+        self.spec = spec
+        self.events = sorted(spec.get("events", []))
+        self.last_event = self.events[-1][0] if self.events else 0
+        self.sim = None
+        self.rates = []
+        self.lock_ms = None
+        self.held_from = None
+        self.phase_ref = 0.0
+        self.phase_dev = 0.0
+        self.trace = []
+
+    def done(self):
+        n = self.sim.n
+        if n >= self.spec["max_ms"]:
+            return True
+        return self.held_from is not None and n - self.held_from >= self.spec["hold_ms"]
+
+
+class Slots:
+    """Closed-loop runs on a few channels at once. A channel takes the next run when its
+    current one stops, so short runs leave no idle channel behind."""
+
+    def __init__(self, w, rng, channels, cfg, state_words=()):
+        self.w = w
+        self.rng = rng
+        self.channels = list(channels)
+        self.cfg = cfg
+        self.state_words = state_words
+        self.gen = {ch: w.model.ch[ch].gen for ch in self.channels}
+
+    def start(self, ch, run):
+        spec = run.spec
+        band = self.w.model.band(ch)
+        fs = FS_L5 if band else FS_L1
+        self.w.cfg(ch, spec.get("cfg", self.cfg))
+        gen = (self.gen[ch] + 1) % 16
+        self.gen[ch] = gen
+        if spec.get("handoff"):
+            job = run.index % 8
+            snap = 40920 * 1000 * (run.index + 1)
+            ho = handoff_request(self.rng, job, ch, spec["dopp"] - spec["offset"], snap)
+            start = self.w.handoff(ho, snap + HANDOFF_DELAY_SC)
+            carr, code = lm.s32(start["carr"]), start["code"]
+            run.handoff = ho
+        else:
+            carr = int(round((spec["dopp"] - spec["offset"]) * rate_per_hz(fs)))
+            code = nominal_code(band) + lm.mul(carr, lm.AID_L5 if band else lm.AID_L1, 37)
+        self.w.reinit(ch, gen, carr, code)
+        run.ch, run.gen = ch, gen
+        run.start_carr, run.start_code = carr, code
+        run.sim = SimChannel(self.rng, ch, band, spec["cn0"], spec["dopp"], spec.get("ramp", 0.0),
+                             phase=float(self.rng.uniform(0, 1)), code_err=spec.get("code_err", 0.0),
+                             bit_offset=int(self.rng.integers(0, 20)), fast_noise=True, nh=bool(band),
+                             ms_base=100000 * run.index)
+        run.rates = [(carr, code), (carr, code)]
+
+    def step(self, run):
+        sim = run.sim
+        n = sim.n
+        for at, gain in run.events:
+            if at == n:
+                sim.gain = gain
+        cr, kr = run.rates[n]
+        out = self.w.dump(sim.step(cr, kr, run.gen, partial=(n == 0)))
+        run.rates.append((lm.s32(out["upd"][2]), out["upd"][3]) if out["upd"] is not None else run.rates[-1])
+        locked = out["corr"][0]
+        if n >= run.last_event:
+            if locked and run.lock_ms is None:
+                run.lock_ms = n - run.last_event
+            if locked and run.held_from is None:
+                run.held_from = n
+                run.phase_ref = sim.theta
+                run.phase_dev = 0.0
+            elif not locked:
+                run.held_from = None
+            if run.held_from is not None:
+                run.phase_dev = max(run.phase_dev, abs(sim.theta - run.phase_ref))
+        if n % run.spec.get("trace_every", TRACE_EVERY) == 0 or run.done():
+            c = self.w.model.ch[run.ch]
+            fs = sim.fs
+            entry = dict(n=n, locked=locked, phase=sim.theta, code_err=sim.code_err, dopp=sim.dopp,
+                         freq_err=sim.dopp - lm.s32(run.rates[-1][0]) * fs / 2 ** 32, gain=sim.gain)
+            entry.update({name: getattr(c, name) for name in self.state_words})
+            run.trace.append(entry)
+
+    def play(self, specs):
+        pending = [Run(i, s) for i, s in enumerate(specs)]
+        runs = list(pending)
+        active = {}
+        while pending or active:
+            for ch in self.channels:
+                if ch in active:
+                    continue
+                band = self.w.model.band(ch)
+                run = next((r for r in pending if r.spec.get("band", 0) == band), None)
+                if run is not None:
+                    pending.remove(run)
+                    active[ch] = run
+                    self.start(ch, run)
+            if not active:
+                raise SystemExit("no channel of the band of run %d" % pending[0].index)
+            for ch in list(active):
+                run = active[ch]
+                self.step(run)
+                if run.done():
+                    del active[ch]
+        return runs
+
+
+def run_record(run):
+    rec = dict(index=run.index, ch=run.ch, gen=run.gen, ms_base=run.sim.ms_base, dumps=run.sim.n,
+               lock_ms=run.lock_ms, held_from=run.held_from, phase_dev=run.phase_dev, trace=run.trace,
+               start_carr=run.start_carr, start_code=run.start_code, bit_offset=run.sim.bit_offset)
+    rec.update({k: v for k, v in run.spec.items() if k != "cfg"})
+    if hasattr(run, "handoff"):
+        rec["handoff"] = run.handoff
+    return rec
 
 
 def scenario_track(args, w, rng):
@@ -434,13 +604,59 @@ def scenario_fll_pullin(args, w, rng):
         if (n + 1) % 50 == 0:
             for ch, sim in enumerate(sims):
                 st = w.status(ch)
-                c = w.model.ch[ch]
-                nz = lm.NZ[0] << 8
-                assist = bool(c.fll & 1 and c.npow >= 16 and c.pavg > 7 * nz)
+                assist = (w.model.ch[ch].fll & 3) == lm.MODE_PULL
                 traces[ch]["trace"].append(dict(
                     ms=n + 1, locked=st["locked"], assist=assist, bit_sync=st["bit_sync"],
                     freq_err=sim.dopp - lm.s32(rates[ch][-1][0]) * FS_L1 / 2 ** 32, phase=sim.theta))
     return dict(channels=traces, cn0=args.cn0)
+
+
+def scenario_pullin(args, w, rng):
+    """Seeded hand-offs with the L1 reset loop configuration, the true Doppler args.offset Hz off the
+    handed-off bin centre and ramping at args.ramp Hz/s, both signs in turn. A run stops once it has
+    held lock for args.hold ms, or args.hold ms after the stated lock time."""
+    cfg = reset_loop_cfg(0)
+    specs = []
+    for i in range(args.runs):
+        specs.append(dict(handoff=True, cn0=args.cn0, dopp=float(rng.uniform(-4000.0, 4000.0)),
+                          offset=args.offset * (1 if i % 2 else -1), ramp=args.ramp * (1 if i % 4 < 2 else -1),
+                          code_err=float(rng.uniform(-0.25, 0.25)), hold_ms=args.hold,
+                          max_ms=args.lock_ms + 2 * args.hold))
+    runs = Slots(w, rng, range(w.model.num_l1), cfg, STATE_WORDS).play(specs)
+    return dict(cn0=args.cn0, offset=args.offset, lock_limit_ms=args.lock_ms, hold_ms=args.hold,
+                runs=[run_record(r) for r in runs])
+
+
+def scenario_outage(args, w, rng):
+    """Host-started channels that lock, lose their signal for args.gap ms after args.settle ms,
+    and must lock again once it returns. Every dump's state words go into the trace."""
+    cfg = reset_loop_cfg(0)
+    specs = []
+    for i in range(args.runs):
+        gone = args.settle
+        specs.append(dict(cn0=args.cn0, dopp=float(rng.uniform(-4000.0, 4000.0)), offset=float(rng.uniform(-5.0, 5.0)),
+                          ramp=args.ramp * (1 if i % 2 else -1), code_err=float(rng.uniform(-0.1, 0.1)),
+                          events=[(gone, 0.0), (gone + args.gap, 1.0)], hold_ms=args.hold,
+                          max_ms=gone + args.gap + args.lock_ms + args.hold, trace_every=1))
+    runs = Slots(w, rng, range(w.model.num_l1), cfg, STATE_WORDS).play(specs)
+    return dict(cn0=args.cn0, gap_ms=args.gap, lock_limit_ms=args.lock_ms, hold_ms=args.hold,
+                runs=[run_record(r) for r in runs])
+
+
+def scenario_reset_gains(args, w, rng):
+    """Host starts on both bands with the loop configuration each band holds after reset."""
+    reset = {band: reset_loop_cfg(band) for band in (0, 1)}
+    specs = []
+    for i in range(2 * args.runs):
+        band = i % 2
+        specs.append(dict(band=band, cfg=reset[band], cn0=args.cn0, dopp=float(rng.uniform(-4000.0, 4000.0)),
+                          offset=float(rng.uniform(-args.offset, args.offset)),
+                          ramp=args.ramp * (1 if i % 4 < 2 else -1), code_err=float(rng.uniform(-0.1, 0.1)),
+                          hold_ms=args.hold, max_ms=args.lock_ms + args.hold))
+    channels = [0, 1, w.model.num_l1, w.model.num_l1 + 1]
+    runs = Slots(w, rng, channels, None, STATE_WORDS).play(specs)
+    return dict(cn0=args.cn0, lock_limit_ms=args.lock_ms, hold_ms=args.hold, reset=reset,
+                runs=[run_record(r) for r in runs])
 
 
 def scenario_halfslip(args, w, rng):
@@ -588,6 +804,13 @@ def main():
     ap.add_argument("--no-l5", action="store_true")
     ap.add_argument("--no-mpmon", action="store_true")
     ap.add_argument("--cn0", type=float, default=30.0)
+    ap.add_argument("--runs", type=int, default=20)
+    ap.add_argument("--offset", type=float, default=242.0, help="Hz between the true Doppler and the hand-off")
+    ap.add_argument("--ramp", type=float, default=0.0, help="largest Doppler rate, Hz/s")
+    ap.add_argument("--hold", type=int, default=1000, help="ms of lock that end a run")
+    ap.add_argument("--lock-ms", type=int, default=1000, help="stated lock time")
+    ap.add_argument("--gap", type=int, default=500, help="ms without signal")
+    ap.add_argument("--settle", type=int, default=1000, help="ms before the signal goes")
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
     model = lm.LoopModel(args.l1, args.l5, not args.no_l5, not args.no_mpmon)
