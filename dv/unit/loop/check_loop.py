@@ -312,22 +312,25 @@ def check_outage(scn, fail):
         weak = [n for n in range(gone, back + 1) if (trace[n - 1]["fll"] >> 2) & 1]
         cbase = lm.s48(run["start_code"] - lm.mul(run["start_carr"], lm.AID_L1, 37))
         frozen_code = sum(1 for n in weak if upd[n - 1][1] != lm.s48(lm.mul(upd[n - 1][0], lm.AID_L1, 37) + cbase))
-        steps = [upd[n - 1][0] - upd[n - 2][0] for n in weak if n - 1 in weak]
-        bent = sum(1 for a, b in zip(steps, steps[1:]) if abs(b - a) > 1)
+        held = set(weak)
+        rate = {n: upd[n - 1][0] for n in range(1, run["dumps"])}
+        bent = sum(1 for n in weak if n - 2 in held and n - 1 in held
+                   and abs((rate[n] - rate[n - 1]) - (rate[n - 1] - rate[n - 2])) > 1)
         acc = [trace[n]["acc"] for n in weak]
+        acc_hz_s = (max(acc) - min(acc)) / 2 ** 14 * 1e3 * FS_L1 / 2 ** 32 if acc else 0.0
         pulled = [n for n in range(gone, run["dumps"]) if trace[n]["fll"] & 3 == lm.MODE_PULL]
         ramp_hz = (trace[back]["acc"] / 2 ** 14) * 1e3 * FS_L1 / 2 ** 32
-        print("%s: %d weak dumps in the %d ms gap, acc moved %d units there, %d code rates off the carrier "
+        print("%s: %d weak dumps in the %d ms gap, acc moved %.2f Hz/s there, %d code rates off the carrier "
               "aiding, %d carrier rate steps off a straight coast; at the return frequency error %+.2f Hz, acc "
               "%+.2f Hz/s against the true %+.1f Hz/s; lock again %s ms after the return"
-              % (tag, len(weak), back - gone, max(acc) - min(acc) if acc else 0, frozen_code, bent,
+              % (tag, len(weak), back - gone, acc_hz_s, frozen_code, bent,
                  trace[back]["freq_err"], ramp_hz, run["ramp"], run["lock_ms"]))
         if len(weak) < (back - gone) // 2:
             fail("%s: only %d of %d dumps in the gap were held as weak" % (tag, len(weak), back - gone))
         if frozen_code or bent:
             fail("%s: the loops moved while the signal was gone (%d code, %d carrier)" % (tag, frozen_code, bent))
         if acc and max(acc) != min(acc):
-            fail("%s: acc moved by %d while the signal was gone" % (tag, max(acc) - min(acc)))
+            fail("%s: acc moved by %.2f Hz/s while the signal was gone" % (tag, acc_hz_s))
         if pulled:
             fail("%s: pull-in started at dump %d after the gap" % (tag, pulled[0]))
 
