@@ -9,7 +9,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "track"))
 import loop_model as lm  # noqa: E402
+import track_float  # noqa: E402
 
 F_L1 = 1575.42e6
 FS_L1 = 4.092e6
@@ -271,10 +273,19 @@ def pullin_summary(scn, fail, start_of, tag_of):
     return locks
 
 
+FLOAT_RUNS = 1000
+
+
 def check_pullin(scn, fail):
     locks = pullin_summary(scn, fail, lambda run: 0,
                            lambda run: "run %d (channel %d, %+.0f Hz off, %.1f Hz/s)" % (
                                run["index"], run["ch"], run["offset"], run["ramp"]))
+    run = scn["runs"][0]
+    first, held = track_float.pullin(scn["cfg"], scn["cn0"], scn["offset"], abs(run["ramp"]), scn["lock_limit_ms"],
+                                     scn["hold_ms"], runs=FLOAT_RUNS, seed=1)
+    print("floating-point model of the same loop, %d runs: %d locked within %d ms and held lock for %d ms, "
+          "median first lock %d ms" % (FLOAT_RUNS, held.sum(), scn["lock_limit_ms"], scn["hold_ms"],
+                                        np.median(first[first >= 0]) if (first >= 0).any() else -1))
     confirms = records("F")
     locked_runs = sum(1 for r in scn["runs"] if any(f[0] == 1 for f in locks[r["index"]]))
     if len(confirms) != locked_runs:

@@ -623,7 +623,7 @@ def scenario_pullin(args, w, rng):
                           code_err=float(rng.uniform(-0.25, 0.25)), hold_ms=args.hold,
                           max_ms=args.lock_ms + 2 * args.hold))
     runs = Slots(w, rng, range(w.model.num_l1), cfg, STATE_WORDS).play(specs)
-    return dict(cn0=args.cn0, offset=args.offset, lock_limit_ms=args.lock_ms, hold_ms=args.hold,
+    return dict(cn0=args.cn0, offset=args.offset, lock_limit_ms=args.lock_ms, hold_ms=args.hold, cfg=cfg,
                 runs=[run_record(r) for r in runs])
 
 
