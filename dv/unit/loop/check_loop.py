@@ -238,7 +238,7 @@ def lock_figures(run, flags, start):
     return first - start, held
 
 
-def pullin_summary(scn, fail, start_of, tag_of):
+def pullin_summary(scn, fail, start_of, tag_of, need_hold=True):
     locks = run_locks(scn)
     times, worst_dev, held_runs = [], 0.0, 0
     for run in scn["runs"]:
@@ -258,16 +258,16 @@ def pullin_summary(scn, fail, start_of, tag_of):
         end_err = float(np.mean(tail))
         if lock_ms > scn["lock_limit_ms"]:
             fail("%s: lock after %d ms, limit %d" % (tag, lock_ms, scn["lock_limit_ms"]))
-        if not held:
+        if not held and need_hold:
             fail("%s: locked at %d ms but lost lock within %d ms" % (tag, lock_ms, run["hold_ms"]))
         if run["phase_dev"] >= 0.5:
-            fail("%s: carrier phase moved %.2f cycle while locked" % (tag, run["phase_dev"]))
+            fail("%s: carrier phase moved %.2f cycle after the first lock" % (tag, run["phase_dev"]))
         if abs(end_err) > FREQ_TOL_HZ:
             fail("%s: mean frequency error %.1f Hz over the last %d ms" % (tag, end_err, FREQ_AVG_MS))
     if times:
         times = np.array(times)
         print("%d runs at %.0f dB-Hz: %d locked, after %d ms median, %d ms at the 90th percentile, %d ms worst; "
-              "%d locked within %d ms and held lock for %d ms; largest carrier phase movement while locked %.2f cycle"
+              "%d locked within %d ms and held lock for %d ms; largest carrier phase movement after the first lock %.2f cycle"
               % (len(scn["runs"]), scn["cn0"], len(times), np.median(times), np.percentile(times, 90), times.max(),
                  held_runs, scn["lock_limit_ms"], scn["runs"][0]["hold_ms"], worst_dev))
     return locks
@@ -353,6 +353,9 @@ SPEC_RESET = {
 }
 
 
+RESET_RMS_CHIPS = 0.05
+
+
 def check_reset_gains(scn, fail):
     for band, want in SPEC_RESET.items():
         got = scn["reset"][str(band)]
@@ -361,15 +364,23 @@ def check_reset_gains(scn, fail):
         if wrong:
             fail("%s reset configuration differs from the specification (package, specification): %s"
                  % ("L5" if band else "L1", wrong))
+    # Tracking here is lock in time, no slip, the code held and the frequency found; the lock flag's
+    # hold is the pull-in tests' target and is only reported
     pullin_summary(scn, fail, lambda run: 0, lambda run: "run %d (%s channel %d, %+.1f Hz off)" % (
-        run["index"], "L5" if run["band"] else "L1", run["ch"], run["offset"]))
+        run["index"], "L5" if run["band"] else "L1", run["ch"], run["offset"]), need_hold=False)
+    locks = run_locks(scn)
     for band in (0, 1):
         runs = [r for r in scn["runs"] if r["band"] == band]
-        errs = np.array([t["code_err"] for r in runs for t in r["trace"] if r["held_from"] is not None
-                         and t["n"] >= r["held_from"]])
-        print("%s with its reset loop configuration: %d runs, lock after %s ms, RMS code error while locked "
-              "%.4f chip" % ("L5" if band else "L1", len(runs), [r["lock_ms"] for r in runs],
-                             float(np.sqrt(np.mean(errs ** 2))) if len(errs) else float("nan")))
+        errs = np.array([t["code_err"] for r in runs for t in r["trace"] if r["lock_ms"] is not None
+                         and t["n"] >= r["lock_ms"]])
+        rms = float(np.sqrt(np.mean(errs ** 2))) if len(errs) else float("inf")
+        held = sum(1 for r in runs if lock_figures(r, locks[r["index"]], 0)[1])
+        print("%s with its reset loop configuration: %d runs, lock after %s ms, lock flag held for %d ms in %d, "
+              "RMS code error from the first lock %.4f chip (limit %.2f)"
+              % ("L5" if band else "L1", len(runs), [r["lock_ms"] for r in runs], scn["hold_ms"], held, rms,
+                 RESET_RMS_CHIPS))
+        if rms > RESET_RMS_CHIPS:
+            fail("%s: RMS code error %.4f chip" % ("L5" if band else "L1", rms))
 
 
 def check_halfslip(scn, fail):

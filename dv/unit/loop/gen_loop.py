@@ -350,13 +350,12 @@ class Slots:
         if n >= run.last_event:
             if locked and run.lock_ms is None:
                 run.lock_ms = n - run.last_event
+                run.phase_ref = sim.theta
             if locked and run.held_from is None:
                 run.held_from = n
-                run.phase_ref = sim.theta
-                run.phase_dev = 0.0
             elif not locked:
                 run.held_from = None
-            if run.held_from is not None:
+            if run.lock_ms is not None:
                 run.phase_dev = max(run.phase_dev, abs(sim.theta - run.phase_ref))
         if n % run.spec.get("trace_every", TRACE_EVERY) == 0 or run.done():
             c = self.w.model.ch[run.ch]
