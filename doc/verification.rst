@@ -397,6 +397,49 @@ machine, top_full_search took 134 s, top_full_search_l1only 99 s,
 top_full_spread 123 s and top_full_spread_l1only 75 s, generator, simulation
 and check included.
 
+Loop engine trials
+------------------
+
+The carrier pull-in and the behaviour without a signal are checked in the
+loop engine's own testbench (``dv/unit/loop``), on dumps that its channel
+model makes in closed loop with the one-epoch update delay of gnl_trk. Every
+update, correlation record, confirmation and start is compared with the
+bit-exact model, and a check script then holds the runs to the figures of
+the loop specification. Four channels run at once, and each takes its next
+run when the last one ends. A run ends once it has held lock for 1 s, so the
+CPU time follows the lock times rather than a fixed length.
+
+=======================  ===================================================================  ============
+Test                     What it shows                                                        Runs
+=======================  ===================================================================  ============
+loop_pullin_35_242       Hand-offs at 35 dB-Hz with the true Doppler 242 Hz (the edge of the  20
+                         bin) off the handed-off bin centre, on alternate sides, under a
+                         20 Hz/s ramp and up to a quarter chip of code error, with the L1
+                         reset configuration. Each run must lock within 1.2 s, hold the
+                         lock flag on every dump for 1 s, and not slip.
+loop_pullin_35_100       The same 100 Hz off.                                                 20
+loop_pullin_33_242       The same at 33 dB-Hz, the lowest C/N0 the specification claims,      20
+                         locking within 1.5 s.
+loop_pullin_33_100       The same 100 Hz off.                                                 20
+loop_outage_35           Locked channels at 35 dB-Hz under a 20 Hz/s ramp lose the signal     8
+                         for 500 ms and must lock again within 0.3 s of its return and hold
+                         it for 1 s, with no pull-in. On every dump taken after a weak block
+                         the update must show the loops held: the code rate equal to the
+                         carrier aiding alone, the carrier rate on a straight coast, and
+                         ``acc`` unchanged through the gap.
+loop_reset_gains         Host starts on both bands with the reset configuration that the      4 + 4
+                         register package holds, which must equal the specification's table.
+                         Each run must lock within 1.2 s and not slip, and the RMS code error
+                         from the first lock must stay within 0.05 chip.
+=======================  ===================================================================  ============
+
+Twenty runs that all pass put the chance of a failing run below about 14%
+at 95% confidence, not at zero, so each pull-in check also prints the figure
+of the floating-point model of the same loop (``dv/track/track_float.py``)
+over 1,000 runs, which takes a few seconds. The outage test has eight runs,
+four on each ramp sign. Each checks several hundred held dumps, but eight
+relocks bound the chance of a slow relock only below about 31%.
+
 Coverage
 --------
 
