@@ -280,17 +280,15 @@ Channel state
    * - 40, 41
      - ``fcr``, ``fdt``
      - frequency block sums, cross and dot
-   * - 42
-     - ``frate``
-     - frequency rate integrator of the pull-in, in ``acc`` units
-   * - 43, 44
+   * - 42, 43
      - ``fsi``, ``fsq``
      - coherent prompt sum in progress
-   * - 45, 46
+   * - 44, 45
      - ``fpi``, ``fpq``
      - last complete coherent prompt sum
-
-Word 47 is not used.
+   * - 46, 47
+     - ``li``, ``lq``
+     - block sums ``si``, ``sq`` at the middle of the block
 
 Units and conventions
 ---------------------
@@ -337,14 +335,14 @@ Hz and ``T = 1 ms``, the PLL is a third-order loop of bandwidth ``Bn``
 (``w0 = Bn / 0.7845``) with ``pll_k1 = 2.4 w0 R / 16`` and
 ``pll_k2 = 17.6 w0^2 T R``. Its third integrator takes ``pll_k2 / 64`` per
 millisecond, which is the textbook ``w0^3`` at ``Bn = 13.5 Hz`` and stays
-stable for ``Bn`` of 6 Hz and more. The pull-in FLL is a second-order loop
-with a damping of 0.707, updated every 8 ms. Its widest stage has a noise
-bandwidth ``Bf`` for ``fll_k1 = Bf R / 12``, and each later stage halves it. The DLL is first order, its discriminator has a slope of
+stable for ``Bn`` of 6 Hz and more. The pull-in FLL is a first-order loop
+updated every 8 ms. Its widest stage has a noise bandwidth ``Bf`` for
+``fll_k1 = Bf R / 8``, and each later stage halves it. The DLL is first order, its discriminator has a slope of
 one per chip for an E-L spacing of one chip, and for bandwidth ``Bd`` we use
 ``dll_k1 = 2^28 Bd T / N``, ``N`` being the samples per millisecond.
 
 The reset configuration of a channel depends on its band. Both bands get an
-18 Hz PLL, a pull-in FLL that starts at 15 Hz and a 1 Hz DLL. The L5 values
+18 Hz PLL, a pull-in FLL that starts at 10 Hz and a 1 Hz DLL. The L5 values
 follow from the formulas with ``R`` five times smaller (``2^32 / 20.46e6``,
 209.9 per Hz) and ``N = 20460``, so each L1 gain is divided by five and
 rounded:
@@ -377,18 +375,18 @@ rounded:
      - 32768
      - 32768
 
-The rounding leaves the L5 loops within 1.5% of the L1 bandwidths, except
-the DLL, whose ``dll_k1`` of 13 programs 0.991 Hz. The L5 pull-in FLL runs
-with a damping near 0.79 rather than 0.707, because its rate gain uses a
-shift of 8 where the exact value would be 8.3 (see Pull-in). The register
-package holds these values as ``CH_LOOP_*_RESET`` and ``CH_LOOP_*_RESET_L5``.
+The rounding leaves the L5 loops within 0.2% of the L1 bandwidths, except
+the DLL, whose ``dll_k1`` of 13 programs 0.991 Hz against 1.006 Hz. The
+register package holds these values as ``CH_LOOP_*_RESET`` and
+``CH_LOOP_*_RESET_L5``.
 
 Update program
 --------------
 
 The update runs for every dump taken. ``c`` is the channel's state, ``g`` its
 configuration, ``I[k]``, ``Q[k]`` the dump's taps (24-bit signed) and
-``locked(c) = c.lockm > g.lock_thresh``.
+``locked(c)`` is true when the channel's carrier mode is lock (``c.fll & 3``
+equals 2, see Carrier modes).
 
 Stale and partial dumps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -436,8 +434,8 @@ gives ``1.1685e9`` and ``5.3294e9``, stored as ``NZ`` in units of ``2^8``.
 Carrier loop
 ~~~~~~~~~~~~
 
-The phase discriminator and the PLL filter run on every update. ``mode`` and
-``weak`` are fields of ``c.fll`` (see Carrier modes).
+The phase discriminator and the PLL filter run on every update. ``mode``,
+``weak`` and ``cnt`` are fields of ``c.fll`` (see Carrier modes).
 
 .. code-block:: text
 
@@ -449,8 +447,7 @@ The phase discriminator and the PLL filter run on every update. ``mode`` and
    t1 = weak ? 0 : mul(g.pll_k1, ep, 12)
    t2 = weak ? 0 : mul(g.pll_k2, ep, 12)
    if mode == 2 and weak == 0:  c.acc = c.acc + t2
-   ramp = (mode == 1) ? c.frate : c.acc
-   c.freq = (c.freq + t2) + (ramp >> 6)
+   c.freq = (c.freq + t2) + (c.acc >> 6)
    if mode == 1:  pull-in step (below)
    r = sat((c.freq >> 8) + t1, 32)
    c.rate = r
@@ -466,45 +463,46 @@ magnitude ``mp`` feeds the half-cycle check.
 
 ``acc`` makes the PLL third order, so a constant Doppler rate (20 Hz/s) leaves
 no static phase error. It integrates only in lock mode and only while the
-last block was not weak. In the other states it holds its value:
+last block was not weak. In every other state it holds its value, and it is
+still added to ``freq`` every dump:
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - ``acc``
-     - Rate applied to ``freq`` every dump
+     - ``freq`` every dump
    * - Lock, block not weak
      - ``acc + t2``
-     - ``acc >> 6``
-   * - Lock or wait, weak block (signal gone)
+     - ``+ t2 + (acc >> 6)``
+   * - Pull-in (frequency assist acting)
      - held
-     - ``acc >> 6``, with ``t1 = t2 = 0``, so the NCO coasts on the last frequency and ramp
+     - ``+ t2 + (acc >> 6)``, and the FLL step every 8 ms
    * - Wait (PLL not yet locked)
      - held
-     - ``acc >> 6``
-   * - Pull-in (frequency assist acting)
-     - held, then loaded with ``frate`` at the hand-over
-     - ``frate >> 6``
+     - ``+ t2 + (acc >> 6)``
+   * - Any mode, weak block (signal gone)
+     - held
+     - ``+ (acc >> 6)``, with ``t1 = t2 = 0``, so the NCO coasts on the last frequency and ramp
 
 A phase error that rotates during pull-in, or noise while the signal is gone,
 would otherwise wind ``acc`` up, and the PLL would then carry a false Doppler
-rate into lock.
+rate into lock. After a reinit ``acc`` is zero, so the PLL tracks a ramp with
+its second-order lag (about 0.035 cycle at 20 Hz/s) until lock is declared.
 
 Pull-in
 ~~~~~~~
 
 A hand-off puts the carrier within half a Doppler bin (242 Hz) of the signal.
-The pull-in stage is a second-order FLL that works alongside the PLL and
-narrows in four stages. The discriminator is the four-quadrant angle between
-consecutive coherent prompt sums, summed over 8 ms blocks, so its range is
-plus or minus 500 Hz with 1 ms sums. A data bit flip between two sums turns
-one product of the twenty in a bit around, which lowers the mean slope by
-about 5% and never folds the angle. After 192 ms the sums grow to 4 ms,
-which cuts the discriminator noise by more than four and narrows its range
-to plus or minus 125 Hz, by then several times the remaining error. The
-rate integrator ``frate`` follows a Doppler ramp, so the 20 Hz/s ramp leaves
-no static frequency error.
+In pull-in mode a first-order FLL works alongside the PLL and narrows in
+four stages. The discriminator is the four-quadrant angle between
+consecutive coherent prompt sums, summed over 8 ms blocks. With 1 ms sums its
+range is plus or minus 500 Hz, so 242 Hz sits in its middle half. A data bit
+flip between two sums turns one product of the twenty in a bit around, which
+lowers the mean slope by about 5% and never folds the angle. After 192 ms the
+sums grow to 4 ms, which cuts the discriminator noise by more than four and
+narrows its range to plus or minus 125 Hz, by then many times the remaining
+error.
 
 The step runs on every update in pull-in mode, after ``c.freq`` is updated as
 above, with ``n = c.fcnt``:
@@ -526,65 +524,70 @@ above, with ``n = c.fcnt``:
             a - 32768    otherwise
        e  = (clen == 4) ? (a4 >> 2) : a4
        st = (log2(blk + 8) >> 16) - 3
-       kf = g.fll_k1 >> st
-       kr = mul(kf, kf, KS)          KS = 10 (L1) or 8 (L5)
-       if weak == 0:
-           c.freq  = c.freq + mul(kf, e, 0)
-           c.frate = c.frate + mul(kr, e, 0)
+       if c.lockm > (g.lock_thresh >> 1):  st = 5
+       if weak == 0:  c.freq = c.freq + mul(g.fll_k1 >> st, e, 0)
        c.fcr = 0;  c.fdt = 0
-       if blk == 119:  mode = 0;  c.acc = c.frate;  cnt = 0
+       if blk == 119:  mode = 0;  cnt = 0
    c.fcnt = n + 1
 
 ``e`` is the frequency error in ``2^-16`` cycle per millisecond (65.536 per
 Hz). The stage ``st`` is 0 for blocks 0 to 7, 1 for blocks 8 to 23, 2 for
-blocks 24 to 55 and 3 for blocks 56 to 119, so each stage lasts twice as
-long as the one before at half its bandwidth. With the L1 default the
-stages have noise bandwidths of 15, 7.5, 3.75 and 1.9 Hz. The schedule ends
-after block 119 (960 ms), and the channel goes to wait mode. Lock declared
-at any block end ends it earlier (see Carrier modes). Both hand-overs load
-``acc`` with ``frate``, so the PLL starts with the ramp the FLL measured.
+blocks 24 to 55 and 3 for blocks 56 to 119. Each stage lasts twice as long as
+the one before at half its bandwidth, about 2.5 time constants of the loop.
+With the default ``fll_k1`` the stages have noise bandwidths of 10, 5, 2.5
+and 1.25 Hz. The schedule ends after block 119 (960 ms), and the channel
+goes to wait mode. While the lock metric is above half the threshold the
+PLL is already holding the phase, so the FLL drops to ``st = 5`` (0.31 Hz)
+and no longer pushes it off. Lock declared at a block end ends the pull-in
+early (see Carrier modes).
 
-The gains come from the continuous loop ``f' = 1.414 w0 e + v``,
-``v' = w0^2 e`` updated every ``Tu = 8 ms``. The frequency step is
-``1.414 w0 Tu R 2^8 / 65.536`` in ``freq`` units per unit of ``e``, which is
-``fll_k1`` for ``fll_k1 = Bf R / 12`` and ``w0 = Bf / 0.53``. The rate step in
-``acc`` units (``2^14`` per rate unit per millisecond) is ``w0^2 Tu R / 4``,
-and at L1 that equals ``kf^2 / 2^10`` for any stage. At L5 the same shift of
-10 would overdamp the loop (damping 2.2), so L5 uses 8, which gives 0.79.
+The gain follows from ``f' = 4 Bf e`` updated every ``Tu = 8 ms``. One unit
+of ``e`` moves ``freq`` by ``4 Bf Tu R 2^8 / 65.536``, which is ``Bf R / 8``.
+The FLL is first order on purpose. Under a 20 Hz/s ramp it lags by
+``20 / (4 Bf)``, 4 Hz in the last stage, which the PLL pulls in at once, and
+the third PLL integrator takes the ramp over in lock. A second integrator
+with a damping of 0.707 at these bandwidths needs about ten time constants to
+settle from a 242 Hz step, longer than each stage, and overshoots by
+several hundred hertz per second, which the PLL then has to undo.
 
 Carrier modes
 ~~~~~~~~~~~~~
 
-``c.fll`` holds the carrier mode, the weak flag of the last block and the
-wait count. A reinit sets pull-in mode (``fcnt = 0``) after a hand-off start
-and wait mode after any other, with the weak flag and count clear.
+``c.fll`` holds the carrier mode (bits 1:0), the weak flag of the last block
+(bit 2) and the wait count (bits 12:8). A reinit sets pull-in mode
+(``fcnt = 0``) after a hand-off start and wait mode after any other, with the
+weak flag and count clear.
 
-* Pull-in (1): FLL and PLL both act, ``acc`` holds. Ends with lock or at
-  the end of the schedule. With ``fll_en = 0`` the next update turns it into
-  wait mode.
-* Wait (0): the PLL acts alone, ``acc`` holds. Ends with lock, or after 25
-  blocks of 20 ms that were not weak (500 ms with a signal present) with a
-  return to pull-in at stage 2 when ``fll_en`` is set.
-* Lock (2): the PLL acts alone and ``acc`` integrates. Ends when the lock
-  metric falls below half the threshold.
+* Pull-in (1): FLL and PLL both act, ``acc`` holds. Ends in lock when the
+  lock metric passes 1.5 times the threshold, or in wait mode at the end of
+  the schedule. With ``fll_en = 0`` the next update turns it into wait
+  mode.
+* Wait (0): the PLL acts alone, ``acc`` holds. Ends in lock when the lock
+  metric passes the threshold, or after 25 blocks of 20 ms that were not
+  weak (500 ms with a signal present) with a return to pull-in at stage 2
+  when ``fll_en`` is set.
+* Lock (2): the PLL acts alone and ``acc`` integrates. Ends in wait mode when
+  the lock metric falls below half the threshold.
 
-The checks run at each block end, after the lock metric is updated, in this
-order, with ``nz`` from the signal power step and ``c.wbp`` before it is
-cleared:
+The higher bar out of pull-in keeps the hand-over from firing while the FLL
+still moves the frequency. The checks run at each block end, after the lock
+metric is updated, with ``nz`` from the signal power step and ``c.wbp``
+before it is cleared:
 
 .. code-block:: text
 
    weak = c.wbp < ((nz << 4) + (nz << 3)) + nz          mean below 1.25 nz
-   cnt = (c.fll >> 8) & 31
+   mode = c.fll & 3;  cnt = (c.fll >> 8) & 31;  th = g.lock_thresh
    if mode == 2:
-       if c.lockm < (g.lock_thresh >> 1):  mode = 0;  cnt = 0
-   else if c.lockm > g.lock_thresh:
-       if mode == 1:  c.acc = c.frate
+       if c.lockm < (th >> 1):  mode = 0;  cnt = 0
+   else if mode == 1:
+       if c.lockm > th + (th >> 1):  mode = 2
+   else if c.lockm > th:
        mode = 2
-   else if mode == 0 and weak == 0:
+   else if weak == 0:
        cnt = cnt + 1
        if cnt >= 25 and g.fll_en:
-           mode = 1;  cnt = 0;  c.fcnt = 192;  c.frate = c.acc
+           mode = 1;  cnt = 0;  c.fcnt = 192
            c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
    c.fll = mode + (weak << 2) + (cnt << 8)
 
@@ -592,9 +595,9 @@ A block is weak when its mean prompt power is below 1.25 times the noise
 power, which a present signal of 30 dB-Hz (mean 2 ``nz``) gives in about 3%
 of blocks and an absent one (mean ``nz``, deviation 0.22 ``nz``) in about 87%.
 A weak block freezes both loops for the next 20 ms, and wait mode does not
-count it, so a signal that is gone for 500 ms leaves the channel coasting in
-wait mode with ``acc`` and ``freq`` unchanged, and the PLL relocks from there
-when the signal returns.
+count it. A signal that is gone for 500 ms therefore leaves the channel
+coasting in wait mode with ``acc`` held, and the PLL relocks from there when
+the signal returns.
 
 Pull-in range and lock time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -603,12 +606,14 @@ The loop claims lock from a hand-off down to 33 dB-Hz. That is about where a
 64 ms search dwell verifies. With 64 ms of non-coherent search, verification
 tests of V = 20 ms (the register's limit), two of three tests, and a
 threshold that gives a noise cell the same 2.0% chance per test as the
-default alpha of 2.5 gives at V = 3 (alpha = 1.51 at V = 20), the
+alpha of 2.5 of the detection trials gives at V = 3 (alpha = 1.51 at
+V = 20), the
 noncentral chi-square puts the chance of finding and verifying the signal at
 82% at 33 dB-Hz, 92% at 33.5 dB-Hz and 47% at 32 dB-Hz. These figures take
 3.5 dB of correlation loss (half a code bin, Doppler scalloping and 3-bit
-quantization), which puts the 10 ms search of the detection target at 90% at
-38.8 dB-Hz, its measured margin. Below 33 dB-Hz a hand-off is possible, but
+quantization), the loss that puts the 10 ms search of the detection target
+at 90% at 38.8 dB-Hz, 1.2 dB below its 40 dB-Hz figure as the Monte Carlo
+margin of the architecture found. Below 33 dB-Hz a hand-off is possible, but
 the loop makes no claim there.
 
 From a hand-off 242 Hz or 100 Hz off, with a 20 Hz/s ramp, the channel
@@ -688,6 +693,7 @@ Block sums, C/N0 and lock metric
    c.si += Iw;  c.sq += Qw
    c.wbp += mul(I[3], I[3], 0) + mul(Q[3], Q[3], 0)
 
+When ``ph == 9``, after the sums above, ``c.li = c.si`` and ``c.lq = c.sq``.
 When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
 
 .. code-block:: text
@@ -696,7 +702,10 @@ When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
    ni2 = mul(ni, ni, 0);  nq2 = mul(nq, nq, 0)
    wb = c.wbp >> 8;  wb20 = (wb << 4) + (wb << 2)
    npk = div(ni2 + nq2, wb20)                 NP / 20 in 2^-16 units
-   lk  = div(ni2 - nq2, ni2 + nq2)            cos 2 phi in 2^-16 units
+   ai = c.li >> 4;  aq = c.lq >> 4;  bi = (c.si - c.li) >> 4;  bq = (c.sq - c.lq) >> 4
+   hd = (mul(ai, ai, 0) - mul(aq, aq, 0)) + (mul(bi, bi, 0) - mul(bq, bq, 0))
+   hp = (mul(ai, ai, 0) + mul(aq, aq, 0)) + (mul(bi, bi, 0) + mul(bq, bq, 0))
+   lk  = div(hd, hp)                          cos 2 phi in 2^-16 units
    c.mu = (c.mu < 0) ? npk : c.mu + ((npk - c.mu) >> 3)
    m20 = (c.mu << 4) + (c.mu << 2)
    num = m20 - 65536;  den = 1310720 - m20
@@ -706,6 +715,12 @@ When ``ph == 19`` a 20 ms block ends (aligned to the bit once bit sync is set):
    c.lockm = c.lockm + ((lk - c.lockm) >> 2)
    carrier mode checks (see Carrier modes)
    c.si = c.sq = c.wbp = 0
+
+The lock metric adds the two 10 ms halves of the block non-coherently. Before
+bit sync a data bit edge can fall anywhere in the block, and one in its
+middle would leave the whole block sum near zero and ``lk`` near -1, which
+throws a channel at 35 dB-Hz out of lock within a second. With halves the
+edge costs one half at most.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
