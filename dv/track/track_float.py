@@ -18,7 +18,7 @@ LONG_SUMS_MS = 192
 LAST_BLOCK = 119
 WAIT_BLOCKS = 25
 WEAK_LEVEL = 1.25
-RATE_SHIFT_L1 = 10
+LOCKED_STAGE = 5
 
 # One unit of the pull-in discriminator is 2^-16 cycle per millisecond
 DISC_PER_HZ = 65.536
@@ -40,8 +40,8 @@ def gains(loop):
 
 class Loops:
     """The update program's carrier and code loops, lock metric, bit sync and carrier modes in floating
-    point. Frequencies are in Hz, acc and frate in Hz so that a 64th of them is added to freq every
-    millisecond, as in the specification."""
+    point. Frequencies are in Hz, and acc in Hz so that a 64th of it is added to freq every millisecond,
+    as in the specification."""
 
     def __init__(self, loop, runs, rate, noise_power, pull_in, rng):
         self.loop = loop
@@ -51,7 +51,6 @@ class Loops:
         self.rate = rate.copy()
         self.freq = rate.copy()
         self.acc = np.zeros(runs)
-        self.frate = np.zeros(runs)
         self.mode = np.full(runs, PULL if pull_in else WAIT)
         self.weak = np.zeros(runs, dtype=bool)
         self.count = np.zeros(runs, dtype=int)
@@ -62,6 +61,7 @@ class Loops:
         self.pavg = np.zeros(runs)
         self.lockm = np.zeros(runs)
         self.block = np.zeros(runs, dtype=complex)
+        self.half = np.zeros(runs, dtype=complex)
         self.block_power = np.zeros(runs)
         self.bin = np.zeros(runs, dtype=int)
         self.sync = np.zeros(runs, dtype=bool)
@@ -72,7 +72,7 @@ class Loops:
         self.index = np.arange(runs)
 
     def locked(self):
-        return self.lockm > self.lock_thresh
+        return self.mode == LOCK
 
     def step(self, early, prompt, late):
         """One dump. Returns the new carrier rate and the DLL's code rate term (chips per second)."""
@@ -93,8 +93,7 @@ class Loops:
         t1 = np.where(self.weak, 0.0, g["prop"] * ep)
         t2 = np.where(self.weak, 0.0, g["integ"] * ep)
         self.acc = np.where((mode == LOCK) & ~self.weak, self.acc + t2, self.acc)
-        ramp = np.where(mode == PULL, self.frate, self.acc)
-        self.freq = self.freq + t2 + ramp / 64
+        self.freq = self.freq + t2 + self.acc / 64
         mode = self.pull_in(prompt, mode)
         self.mode = mode
         self.rate = self.freq + t1
@@ -116,7 +115,9 @@ class Loops:
         # Lock metric and carrier modes over 20 ms blocks, aligned to the bits once they are found
         self.block = self.block + prompt
         self.block_power = self.block_power + np.abs(prompt) ** 2
-        end = (self.bin - np.where(self.sync, self.edge, 0)) % BLOCK_MS == BLOCK_MS - 1
+        position = (self.bin - np.where(self.sync, self.edge, 0)) % BLOCK_MS
+        self.half = np.where(position == BLOCK_MS // 2 - 1, self.block, self.half)
+        end = position == BLOCK_MS - 1
         if end.any():
             self.block_end(end)
         self.bin = (self.bin + 1) % BLOCK_MS
@@ -143,35 +144,34 @@ class Loops:
             cycles = np.angle(self.products) / (2 * np.pi)
             err = cycles * 65536 / np.where(long_sums, 4, 1)
             stage = np.floor(np.log2(blk + 8)).astype(int) - 3
+            stage = np.where(self.lockm > self.lock_thresh / 2, LOCKED_STAGE, stage)
             kf = self.loop["fll_k1"] / 2.0 ** stage
-            kr = kf * kf / 2.0 ** RATE_SHIFT_L1
             apply = step & ~self.weak
             self.freq = np.where(apply, self.freq + kf * err * g["fll_unit"], self.freq)
-            self.frate = np.where(apply, self.frate + kr * err * g["fll_unit"], self.frate)
             self.products = np.where(step, 0.0, self.products)
             last = step & (blk == LAST_BLOCK)
             mode = np.where(last, WAIT, mode)
-            self.acc = np.where(last, self.frate, self.acc)
             self.count = np.where(last, 0, self.count)
         self.fcnt = np.where(act, n + 1, self.fcnt)
         return mode
 
     def block_end(self, end):
-        block = self.block
-        lk = (block.real**2 - block.imag**2) / np.maximum(np.abs(block) ** 2, 1e-30)
+        # Lock metric over the two 10 ms halves of the block, added non-coherently
+        first, second = self.half, self.block - self.half
+        num = first.real**2 - first.imag**2 + second.real**2 - second.imag**2
+        lk = num / np.maximum(np.abs(first) ** 2 + np.abs(second) ** 2, 1e-30)
         self.lockm = np.where(end, self.lockm + (lk - self.lockm) / 4, self.lockm)
         weak = self.block_power < WEAK_LEVEL * BLOCK_MS * self.noise_power
         mode, count = self.mode, self.count
         lost = end & (mode == LOCK) & (self.lockm < self.lock_thresh / 2)
-        gained = end & (mode != LOCK) & (self.lockm > self.lock_thresh)
+        gained = end & (((mode == PULL) & (self.lockm > 1.5 * self.lock_thresh))
+                        | ((mode == WAIT) & (self.lockm > self.lock_thresh)))
         waiting = end & (mode == WAIT) & ~gained & ~weak
         count = np.where(lost, 0, np.where(waiting, count + 1, count))
         again = waiting & (count >= WAIT_BLOCKS) & (self.loop["fll_en"] != 0)
-        self.acc = np.where(gained & (mode == PULL), self.frate, self.acc)
         mode = np.where(lost, WAIT, np.where(gained, LOCK, np.where(again, PULL, mode)))
         count = np.where(again, 0, count)
         self.fcnt = np.where(again, LONG_SUMS_MS, self.fcnt)
-        self.frate = np.where(again, self.acc, self.frate)
         for name in ("products", "sum_now", "sum_last"):
             setattr(self, name, np.where(again, 0.0, getattr(self, name)))
         self.mode, self.count = mode, count

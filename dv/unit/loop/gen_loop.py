@@ -266,7 +266,7 @@ DOPP_BIN_HZ = 484.375
 ACQ_RATE = 2.046e6
 HANDOFF_DELAY_SC = 70 * MS_SC
 TRACE_EVERY = 10
-STATE_WORDS = ("freq", "acc", "frate", "fll", "fcnt", "lockm")
+STATE_WORDS = ("freq", "acc", "fll", "fcnt", "lockm")
 
 
 def handoff_request(rng, job, ch, freq_hz, snap_sc):

@@ -28,7 +28,7 @@ MODE_WAIT, MODE_PULL, MODE_LOCK = 0, 1, 2
 PULL_LONG_SUMS = 192
 PULL_LAST_BLOCK = 119
 WAIT_BLOCKS = 25
-RATE_SHIFT = (10, 8)
+PULL_LOCKED_STAGE = 5
 HALF_CYCLE = 32768
 
 ATAN_TABLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(16)]
@@ -173,9 +173,9 @@ class Channel:
         self.nhs = 0
         self.fcnt = 0
         self.fcr = self.fdt = 0
-        self.frate = 0
         self.fsi = self.fsq = 0
         self.fpi = self.fpq = 0
+        self.li = self.lq = 0
         if sweep:
             self.sync = 0
             self.conf = 0
@@ -209,7 +209,7 @@ class LoopModel:
         self.ch[ch].reinit(gen, s32(carr), code & 0xFFFFFFFF, self.band(ch))
 
     def locked(self, ch):
-        return int(self.ch[ch].lockm > self.cfg[ch]["lock_thresh"])
+        return int(self.ch[ch].fll & 3 == MODE_LOCK)
 
     # One dump, returns a dict of outputs
     def dump(self, d):
@@ -246,10 +246,9 @@ class LoopModel:
         t2 = 0 if weak else mul(cfg["pll_k2"], ep, 12)
         if mode == MODE_LOCK and not weak:
             c.acc = s48(c.acc + t2)
-        ramp = c.frate if mode == MODE_PULL else c.acc
-        c.freq = s48(s48(c.freq + t2) + (ramp >> 6))
+        c.freq = s48(s48(c.freq + t2) + (c.acc >> 6))
         if mode == MODE_PULL:
-            mode, cnt = self._pull_in(c, cfg, band, ip, qp, weak, mode, cnt)
+            mode, cnt = self._pull_in(c, cfg, ip, qp, weak, mode, cnt)
         r = sat(s48((c.freq >> 8) + t1), 32)
         c.rate = r
         c.fll = mode + (weak << 2) + (cnt << 8)
@@ -302,15 +301,20 @@ class LoopModel:
         c.si = s48(c.si + ipw)
         c.sq = s48(c.sq + qpw)
         c.wbp = s48(c.wbp + s48(mul(ip, ip, 0) + mul(qp, qp, 0)))
+        if ph == 9:
+            c.li, c.lq = c.si, c.sq
         if ph == 19:
             ni, nq = c.si >> 4, c.sq >> 4
             ni2, nq2 = mul(ni, ni, 0), mul(nq, nq, 0)
             wb = c.wbp >> 8
             wb20 = s48(wrap48(wb << 4) + wrap48(wb << 2))
-            nbd = s48(ni2 - nq2)
             nbp = s48(ni2 + nq2)
             npk = div(nbp, wb20)
-            lk = div(nbd, nbp)
+            ai, aq = c.li >> 4, c.lq >> 4
+            bi, bq = s48(c.si - c.li) >> 4, s48(c.sq - c.lq) >> 4
+            hd = s48(s48(mul(ai, ai, 0) - mul(aq, aq, 0)) + s48(mul(bi, bi, 0) - mul(bq, bq, 0)))
+            hp = s48(s48(mul(ai, ai, 0) + mul(aq, aq, 0)) + s48(mul(bi, bi, 0) + mul(bq, bq, 0)))
+            lk = div(hd, hp)
             mu = npk if c.mu < 0 else s48(c.mu + (s48(npk - c.mu) >> 3))
             c.mu = mu
             m20 = s48(wrap48(mu << 4) + wrap48(mu << 2))
@@ -346,7 +350,7 @@ class LoopModel:
         self._after_sums(c, cfg, d, ip, band, out)
         return out
 
-    def _pull_in(self, c, cfg, band, ip, qp, weak, mode, cnt):
+    def _pull_in(self, c, cfg, ip, qp, weak, mode, cnt):
         """One update of the pull-in FLL, after freq has taken its PLL terms."""
         n = c.fcnt
         clen = 4 if n >= PULL_LONG_SUMS else 1
@@ -370,15 +374,13 @@ class LoopModel:
                 a4 = a - HALF_CYCLE
             e = (a4 >> 2) if clen == 4 else a4
             st = (log2q(blk + 8) >> 16) - 3
-            kf = cfg["fll_k1"] >> st
-            kr = mul(kf, kf, RATE_SHIFT[band])
+            if c.lockm > (cfg["lock_thresh"] >> 1):
+                st = PULL_LOCKED_STAGE
             if not weak:
-                c.freq = s48(c.freq + mul(kf, e, 0))
-                c.frate = s48(c.frate + mul(kr, e, 0))
+                c.freq = s48(c.freq + mul(cfg["fll_k1"] >> st, e, 0))
             c.fcr = c.fdt = 0
             if blk == PULL_LAST_BLOCK:
                 mode, cnt = MODE_WAIT, 0
-                c.acc = c.frate
         c.fcnt = n + 1
         return mode, cnt
 
@@ -391,16 +393,16 @@ class LoopModel:
         if mode == MODE_LOCK:
             if c.lockm < (thr >> 1):
                 mode, cnt = MODE_WAIT, 0
+        elif mode == MODE_PULL:
+            if c.lockm > thr + (thr >> 1):
+                mode = MODE_LOCK
         elif c.lockm > thr:
-            if mode == MODE_PULL:
-                c.acc = c.frate
             mode = MODE_LOCK
-        elif mode == MODE_WAIT and not weak:
+        elif not weak:
             cnt += 1
             if cnt >= WAIT_BLOCKS and cfg["fll_en"]:
                 mode, cnt = MODE_PULL, 0
                 c.fcnt = PULL_LONG_SUMS
-                c.frate = c.acc
                 c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
         c.fll = mode + (weak << 2) + (cnt << 8)
 
@@ -492,7 +494,7 @@ class LoopModel:
         amp = [sat(a >> 12, 16) for a in c.amp]
         asym = sat(s48(s48(s48(c.amp[4] + c.amp[5]) + c.amp[6])
                        - s48(s48(c.amp[0] + c.amp[1]) + c.amp[2])) >> 12, 16)
-        return dict(locked=self.locked(ch), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
+        return dict(locked=int(c.lockm > self.cfg[ch]["lock_thresh"]), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
                     cn0=c.cn0, slips=c.slips, prompt_i=c.pi & 0xFFFFFF, prompt_q=c.pq & 0xFFFFFF,
                     carr_rate=c.rate & 0xFFFFFFFF, code_phase=c.dlld & 0xFFFFFFFF,
                     tap_amp=[a & 0xFFFF for a in amp], mp_asym=asym & 0xFFFF)
