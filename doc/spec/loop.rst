@@ -884,7 +884,7 @@ Status program
    * - Field
      - Value
    * - ``locked``
-     - ``c.lockm > lock_thresh``
+     - ``locked(c)``, the carrier mode is lock
    * - ``bit_sync``
      - bit 5 of ``c.sync``
    * - ``false_lock``
