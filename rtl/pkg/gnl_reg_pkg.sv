@@ -322,8 +322,8 @@ package gnl_reg_pkg;
   localparam logic [31:0] CH_LOOP_CTRL_RESET = 32'h0015_8000;
 
   // Reset loop configuration of an L5 channel
-  localparam logic [31:0] CH_LOOP_PLL_RESET_L5 = 32'h25FD_0E1C;
-  localparam logic [31:0] CH_LOOP_FD_RESET_L5 = 32'h0042_0520;
+  localparam logic [31:0] CH_LOOP_PLL_RESET_L5 = 32'h0799_02D2;
+  localparam logic [31:0] CH_LOOP_FD_RESET_L5 = 32'h000D_0106;
   localparam logic [31:0] CH_LOOP_CTRL_RESET_L5 = 32'h0015_8000;
 
   localparam int unsigned CH_CMD_COMMIT_CFG_BIT = 0;
