@@ -62,10 +62,15 @@ module gnl_loop
   } disp_e;
 
   // Reinit requests, one pending flag per channel
-  logic [NUM_CH-1:0] ri_pend_r;
-  logic [NUM_CH-1:0] ri_sweep_r;
-  logic [  CH_W-1:0] ri_first;
-  logic              ri_any;
+  logic [   NUM_CH-1:0] ri_pend_r;
+  logic [   NUM_CH-1:0] ri_sweep_r;
+  logic [2**CFG_AW-1:0] ri_sweep_all;
+  logic [     CH_W-1:0] ri_first;
+  logic                 ri_any;
+
+  // A dump's channel field can exceed NUM_CH - 1, so the sweep flag is read
+  // from a copy padded to every value of the index.
+  assign ri_sweep_all = (2 ** CFG_AW)'(ri_sweep_r);
 
   always_comb begin
     ri_first = '0;
@@ -206,7 +211,7 @@ module gnl_loop
       task_r  <= pick_task;
       ch_a_r  <= pick_ch;
       ch_b_r  <= i_seed.l5_ch;
-      sweep_r <= ri_sweep_r[CFG_AW'(pick_ch)];
+      sweep_r <= ri_sweep_all[CFG_AW'(pick_ch)];
       sc_r    <= i_sc;
       if (pick_task == T_UPDATE) begin
         dump_r <= i_dump;
@@ -280,22 +285,22 @@ module gnl_loop
   assign {ri_gen, ri_carr, ri_code} = sweep_r ? '0 : ri_q;
 
   // Core
-  logic                 ram_en;
-  logic                 ram_we;
-  logic  [STATE_AW-1:0] ram_addr;
-  logic  [STATE_AW-1:0] base_a_r;
-  logic  [STATE_AW-1:0] base_b_r;
-  data_t                ram_wdata;
-  data_t                ram_rdata;
-  logic  [ FIELD_W-1:0] field_sel;
-  data_t                field;
-  logic                 out_valid;
-  logic  [   OUT_W-1:0] out_sel;
-  data_t                out_data;
-  logic                 emit_valid;
-  logic  [  EMIT_W-1:0] emit_sel;
-  logic  [         4:0] emit_busy;
-  logic  [    PC_W-1:0] entry;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic  [ STATE_AW-1:0] ram_addr;
+  logic  [ STATE_AW-1:0] base_a_r;
+  logic  [ STATE_AW-1:0] base_b_r;
+  data_t                 ram_wdata;
+  data_t                 ram_rdata;
+  logic  [  FIELD_W-1:0] field_sel;
+  data_t                 field;
+  logic                  out_valid;
+  logic  [    OUT_W-1:0] out_sel;
+  data_t                 out_data;
+  logic                  emit_valid;
+  logic  [   EMIT_W-1:0] emit_sel;
+  logic  [2**EMIT_W-1:0] emit_busy;
+  logic  [     PC_W-1:0] entry;
 
   always_comb begin
     case (task_r)
@@ -465,7 +470,11 @@ module gnl_loop
   end
 
   // Ports
-  assign emit_busy = {1'b0, 1'b0, 1'b0, o_start_valid, o_upd_valid};
+  always_comb begin
+    emit_busy          = '0;
+    emit_busy[E_UPD]   = o_upd_valid;
+    emit_busy[E_START] = o_start_valid;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,26 +8,26 @@ module gnl_loop_core
 #(
     parameter int unsigned ADDR_W = 12
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_start,
-    input  logic  [   PC_W-1:0] i_entry,
-    output logic                o_busy,
-    output logic  [FIELD_W-1:0] o_field_sel,
-    input  data_t               i_field,
-    output logic                o_ram_en,
-    output logic                o_ram_we,
-    input  logic  [ ADDR_W-1:0] i_ram_base_a,
-    input  logic  [ ADDR_W-1:0] i_ram_base_b,
-    output logic  [ ADDR_W-1:0] o_ram_addr,
-    output data_t               o_ram_wdata,
-    input  data_t               i_ram_rdata,
-    output logic                o_out_valid,
-    output logic  [  OUT_W-1:0] o_out_sel,
-    output data_t               o_out_data,
-    output logic                o_emit_valid,
-    output logic  [ EMIT_W-1:0] o_emit_sel,
-    input  logic  [        4:0] i_emit_busy
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_start,
+    input  logic  [     PC_W-1:0] i_entry,
+    output logic                  o_busy,
+    output logic  [  FIELD_W-1:0] o_field_sel,
+    input  data_t                 i_field,
+    output logic                  o_ram_en,
+    output logic                  o_ram_we,
+    input  logic  [   ADDR_W-1:0] i_ram_base_a,
+    input  logic  [   ADDR_W-1:0] i_ram_base_b,
+    output logic  [   ADDR_W-1:0] o_ram_addr,
+    output data_t                 o_ram_wdata,
+    input  data_t                 i_ram_rdata,
+    output logic                  o_out_valid,
+    output logic  [    OUT_W-1:0] o_out_sel,
+    output data_t                 o_out_data,
+    output logic                  o_emit_valid,
+    output logic  [   EMIT_W-1:0] o_emit_sel,
+    input  logic  [2**EMIT_W-1:0] i_emit_busy
 );
 
   // Fetch
@@ -72,7 +72,7 @@ module gnl_loop_core
     case (uop_r.op)
       U_ATAN:  hazard = hazard || pending_r[uop_r.rd|RA_W'(1)] || cordic_busy;
       U_DIV:   hazard = hazard || div_busy;
-      U_EMIT:  hazard = hazard || i_emit_busy[uop_r.imm[2:0]];
+      U_EMIT:  hazard = hazard || i_emit_busy[uop_r.imm[EMIT_W-1:0]];
       default: ;
     endcase
 

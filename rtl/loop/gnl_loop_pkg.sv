@@ -6,7 +6,7 @@ package gnl_loop_pkg;
   localparam int unsigned RA_W = 5;
   localparam int unsigned PC_W = 10;
   localparam int unsigned IMM_W = 32;
-  localparam int unsigned WORDS = 40;
+  localparam int unsigned WORDS = 48;
   localparam int unsigned WORD_W = 6;
   localparam int unsigned FIELD_W = 6;
   localparam int unsigned OUT_W = 5;
@@ -76,10 +76,10 @@ package gnl_loop_pkg;
   } task_e;
 
   localparam logic [PC_W-1:0] PC_UPDATE = 10'd0;
-  localparam logic [PC_W-1:0] PC_REINIT = 10'd386;
-  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd452;
-  localparam logic [PC_W-1:0] PC_SEED = 10'd504;
-  localparam logic [PC_W-1:0] PC_STATUS = 10'd588;
+  localparam logic [PC_W-1:0] PC_REINIT = 10'd526;
+  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd601;
+  localparam logic [PC_W-1:0] PC_SEED = 10'd653;
+  localparam logic [PC_W-1:0] PC_STATUS = 10'd737;
 
   // Operand fields read by MOVF
   localparam int unsigned F_TAP_I0 = 0;
@@ -175,6 +175,15 @@ package gnl_loop_pkg;
   localparam int unsigned W_FLL = 36;
   localparam int unsigned W_LASTFRAC = 37;
   localparam int unsigned W_NHS = 38;
+  localparam int unsigned W_FCNT = 39;
+  localparam int unsigned W_FCR = 40;
+  localparam int unsigned W_FDT = 41;
+  localparam int unsigned W_FSI = 42;
+  localparam int unsigned W_FSQ = 43;
+  localparam int unsigned W_FPI = 44;
+  localparam int unsigned W_FPQ = 45;
+  localparam int unsigned W_LI = 46;
+  localparam int unsigned W_LQ = 47;
 
   // Register roles of the micro-operation table. Roles of different steps
   // share a register when their values are never live at the same time.
@@ -198,16 +207,13 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_PI = 5'd12;
   localparam logic [RA_W-1:0] R_PQ = 5'd13;
 
-  // Update task, loops
-  localparam logic [RA_W-1:0] R_CROSS = 5'd14;
-  localparam logic [RA_W-1:0] R_PROD = 5'd15;
-  localparam logic [RA_W-1:0] R_FON = 5'd15;
-  localparam logic [RA_W-1:0] R_DOT = 5'd16;
+  // Update task, signal power and carrier loop
+  localparam logic [RA_W-1:0] R_LIVE = 5'd6;
+  localparam logic [RA_W-1:0] R_MODE = 5'd14;
+  localparam logic [RA_W-1:0] R_WEAK = 5'd15;
   localparam logic [RA_W-1:0] R_K2 = 5'd16;
-  localparam logic [RA_W-1:0] R_PROD2 = 5'd17;
-  localparam logic [RA_W-1:0] R_GATE = 5'd17;
-  localparam logic [RA_W-1:0] R_KF = 5'd17;
-  localparam logic [RA_W-1:0] R_EF = 5'd18;
+  localparam logic [RA_W-1:0] R_PULL = 5'd17;
+  localparam logic [RA_W-1:0] R_NOFLL = 5'd18;
   localparam logic [RA_W-1:0] R_PP = 5'd20;
   localparam logic [RA_W-1:0] R_ACC = 5'd20;
   localparam logic [RA_W-1:0] R_SQ = 5'd21;
@@ -215,7 +221,7 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_NPOW = 5'd22;
   localparam logic [RA_W-1:0] R_FREQ = 5'd22;
   localparam logic [RA_W-1:0] R_PAVG = 5'd23;
-  localparam logic [RA_W-1:0] R_TF = 5'd23;
+  localparam logic [RA_W-1:0] R_INLOCK = 5'd23;
   localparam logic [RA_W-1:0] R_SAMP = 5'd24;
   localparam logic [RA_W-1:0] R_SAMP2 = 5'd24;
   localparam logic [RA_W-1:0] R_NZ = 5'd25;
@@ -229,6 +235,34 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_EP = 5'd30;
   localparam logic [RA_W-1:0] R_QS = 5'd31;
   localparam logic [RA_W-1:0] R_RATE = 5'd31;
+
+  // Update task, pull-in
+  localparam logic [RA_W-1:0] R_FCNT = 5'd8;
+  localparam logic [RA_W-1:0] R_FSI = 5'd15;
+  localparam logic [RA_W-1:0] R_FSQ = 5'd16;
+  localparam logic [RA_W-1:0] R_FPI = 5'd17;
+  localparam logic [RA_W-1:0] R_FPQ = 5'd18;
+  localparam logic [RA_W-1:0] R_LONG = 5'd19;
+  localparam logic [RA_W-1:0] R_PTMP = 5'd21;
+  localparam logic [RA_W-1:0] R_DUE = 5'd23;
+  localparam logic [RA_W-1:0] R_FCR = 5'd24;
+  localparam logic [RA_W-1:0] R_FDT = 5'd25;
+  localparam logic [RA_W-1:0] R_P1 = 5'd26;
+  localparam logic [RA_W-1:0] R_P2 = 5'd29;
+  localparam logic [RA_W-1:0] R_P3 = 5'd30;
+  localparam logic [RA_W-1:0] R_P4 = 5'd31;
+  localparam logic [RA_W-1:0] R_NEGX = 5'd15;
+  localparam logic [RA_W-1:0] R_FERR4 = 5'd15;
+  localparam logic [RA_W-1:0] R_KF = 5'd16;
+  localparam logic [RA_W-1:0] R_HALFC = 5'd17;
+  localparam logic [RA_W-1:0] R_FSTEP = 5'd17;
+  localparam logic [RA_W-1:0] R_FERR = 5'd18;
+  localparam logic [RA_W-1:0] R_BLK = 5'd21;
+  localparam logic [RA_W-1:0] R_STAGE = 5'd23;
+  localparam logic [RA_W-1:0] R_HTH = 5'd26;
+  localparam logic [RA_W-1:0] R_FIVE = 5'd26;
+  localparam logic [RA_W-1:0] R_NEAR = 5'd29;
+  localparam logic [RA_W-1:0] R_FANG = 5'd30;
 
   // Update task, code loop
   localparam logic [RA_W-1:0] R_IE = 5'd14;
@@ -288,7 +322,6 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_NQ = 5'd22;
   localparam logic [RA_W-1:0] R_WB = 5'd25;
   localparam logic [RA_W-1:0] R_WB16 = 5'd31;
-  localparam logic [RA_W-1:0] R_NBD = 5'd31;
   localparam logic [RA_W-1:0] R_NBP = 5'd21;
   localparam logic [RA_W-1:0] R_NPK = 5'd22;
   localparam logic [RA_W-1:0] R_LK = 5'd31;
@@ -306,11 +339,30 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_POS = 5'd2;
   localparam logic [RA_W-1:0] R_BIG = 5'd22;
   localparam logic [RA_W-1:0] R_DLK = 5'd2;
-  localparam logic [RA_W-1:0] R_ISLOCK = 5'd21;
-  localparam logic [RA_W-1:0] R_HALF = 5'd22;
-  localparam logic [RA_W-1:0] R_LOST = 5'd22;
-  localparam logic [RA_W-1:0] R_SEEN = 5'd25;
-  localparam logic [RA_W-1:0] R_FLLB = 5'd31;
+
+  // Update task, lock metric over two halves and carrier mode at the block end
+  localparam logic [RA_W-1:0] R_LI = 5'd12;
+  localparam logic [RA_W-1:0] R_LQ = 5'd13;
+  localparam logic [RA_W-1:0] R_BI = 5'd14;
+  localparam logic [RA_W-1:0] R_BQ = 5'd15;
+  localparam logic [RA_W-1:0] R_HD = 5'd17;
+  localparam logic [RA_W-1:0] R_HD2 = 5'd26;
+  localparam logic [RA_W-1:0] R_HP = 5'd27;
+  localparam logic [RA_W-1:0] R_HP2 = 5'd29;
+  localparam logic [RA_W-1:0] R_FLLB = 5'd1;
+  localparam logic [RA_W-1:0] R_MBAND = 5'd8;
+  localparam logic [RA_W-1:0] R_BT = 5'd8;
+  localparam logic [RA_W-1:0] R_MNZ = 5'd12;
+  localparam logic [RA_W-1:0] R_BLOST = 5'd12;
+  localparam logic [RA_W-1:0] R_MNZ5 = 5'd13;
+  localparam logic [RA_W-1:0] R_BLOCK = 5'd13;
+  localparam logic [RA_W-1:0] R_W16 = 5'd14;
+  localparam logic [RA_W-1:0] R_BHIGH = 5'd14;
+  localparam logic [RA_W-1:0] R_W8 = 5'd15;
+  localparam logic [RA_W-1:0] R_BWEAK = 5'd17;
+  localparam logic [RA_W-1:0] R_BMODE = 5'd26;
+  localparam logic [RA_W-1:0] R_BCNT = 5'd27;
+  localparam logic [RA_W-1:0] R_HALF = 5'd29;
 
   // Update task, half-cycle check
   localparam logic [RA_W-1:0] R_HABS = 5'd21;
@@ -429,9 +481,7 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_SDK20 = 5'd26;
 
   // Status task
-  localparam logic [RA_W-1:0] R_STLOCKM = 5'd1;
   localparam logic [RA_W-1:0] R_STLOCKED = 5'd1;
-  localparam logic [RA_W-1:0] R_STTHRESH = 5'd2;
   localparam logic [RA_W-1:0] R_STSYNC = 5'd3;
   localparam logic [RA_W-1:0] R_STBSYNC = 5'd3;
   localparam logic [RA_W-1:0] R_STFALSE = 5'd4;
@@ -485,10 +535,21 @@ package gnl_loop_pkg;
   // Signal power filter, amplitude and carrier loop
   localparam int signed NPOW_MAX = 64;
   localparam int signed PAVG_SHIFT = 6;
-  localparam int signed NPOW_FLL = 16;
   localparam int signed SAMP_START = 4096;
   localparam int signed RAD_TO_CYCLE = 20861;  // round(2^16 / pi)
   localparam int unsigned ACC_SHIFT = 6;
+
+  // Carrier modes, pull-in schedule and wait count
+  localparam int signed MODE_PULL = 1;
+  localparam int signed MODE_LOCK = 2;
+  localparam int signed PULL_LONG = 192;  // first dump with 4 ms coherent sums
+  localparam int signed PULL_STAGE_BLOCKS = 8;
+  localparam int signed PULL_STAGE_LOG2 = 3;
+  localparam int signed PULL_NEAR_STAGE = 5;
+  localparam int signed PULL_END_BLOCK = 127;  // block 119 plus PULL_STAGE_BLOCKS
+  localparam int signed HALF_CYCLE = 32768;
+  localparam int signed WAIT_BLOCKS = 25;
+  localparam int signed WAIT_MASK = 31;
 
   // NH20 code ending with its last chip in bit 0, its complement, and the matches to sync
   localparam int signed NH_END = 32'h0000_4D4E;
