@@ -494,7 +494,7 @@ class LoopModel:
         amp = [sat(a >> 12, 16) for a in c.amp]
         asym = sat(s48(s48(s48(c.amp[4] + c.amp[5]) + c.amp[6])
                        - s48(s48(c.amp[0] + c.amp[1]) + c.amp[2])) >> 12, 16)
-        return dict(locked=int(c.lockm > self.cfg[ch]["lock_thresh"]), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
+        return dict(locked=self.locked(ch), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
                     cn0=c.cn0, slips=c.slips, prompt_i=c.pi & 0xFFFFFF, prompt_q=c.pq & 0xFFFFFF,
                     carr_rate=c.rate & 0xFFFFFFFF, code_phase=c.dlld & 0xFFFFFFFF,
                     tap_amp=[a & 0xFFFF for a in amp], mp_asym=asym & 0xFFFF)
