@@ -86,7 +86,7 @@ with its old generation, and gnl_trk drops it.
 
 Latency from a request to its output depends on what runs before it. A status
 read waits for any pending reinit and at most one running task (the longest
-is an update of about 750 cycles) and then takes about 60 cycles. A read
+is an update of about 830 cycles) and then takes about 60 cycles. A read
 that meets a reinit of its channel therefore returns the state after it.
 
 Reset
@@ -620,8 +620,11 @@ From a hand-off 242 Hz or 100 Hz off, with a 20 Hz/s ramp, the channel
 declares lock within 1.2 s at 35 dB-Hz and within 1.5 s at 33 dB-Hz, and
 then holds it. A locked channel at 35 dB-Hz whose signal is gone for 500 ms
 declares lock again within 0.3 s of the signal's return, without a pull-in.
-The acquisition job's confirmation window (``confirm_ms``) must be at least
-the lock time for a weak signal to confirm.
+Lock from a hand-off needs the lock metric above 1.5 times the threshold,
+which takes at least five blocks of 20 ms, so even a strong signal locks
+after more than 100 ms. The acquisition job's confirmation window
+(``confirm_ms``) must therefore be at least 1.5 s for a signal at 33 dB-Hz to
+confirm.
 
 Code loop
 ~~~~~~~~~
@@ -910,10 +913,13 @@ makes it positive. With ``EN_MPMON = 0`` the outer amplitudes stay zero.
 Cycles
 ------
 
-The update program has 386 entries, with branches that skip the block end,
-the bit and NH sync search and the outer taps. The interval between dumps
-taken back to back, measured in the testbench with the stimulus of the named
-tests:
+The update program has 526 entries, with branches that skip the block end,
+the bit and NH sync search, the pull-in step and the outer taps. Within each
+commented group of the table the entries are ordered so that independent
+operations fill the latency of the one before, because every dependent ALU
+operation otherwise waits four cycles for its operand. The interval between
+dumps taken back to back, measured in the testbench with the stimulus of the
+named tests:
 
 .. list-table::
    :header-rows: 1
@@ -923,22 +929,24 @@ tests:
      - Max
      - Budget
    * - Full build, ``loop_track`` (40 dB-Hz, 1,500 dumps)
-     - 578
-     - 740
+     - 544
+     - 821
      - 6,800
    * - Full build, ``loop_track_bp`` (40% backpressure on ``o_upd``, 400 dumps)
-     - 577
-     - 740
+     - 525
+     - 711
      - 6,800
    * - ``EN_L5 = 0``, ``EN_MPMON = 0``, ``loop_track_l1only`` (600 dumps)
-     - 536
-     - 699
+     - 494
+     - 779
      - 6,800
 
-The three dividers of the update (amplitude, phase and DLL) run one after the
-other, and most of the growth over the earlier 574 cycles comes from them.
-72 channels at 740 cycles use about 53,300 of the 491,040 cycles in a
-millisecond.
+The longest update is a dump in pull-in mode that ends both an 8 ms FLL block
+and a 20 ms block. It runs all five divisions of the update and the CORDIC
+twice. The back-to-back stimulus above does not contain it, and a cycle
+trace of the ``loop_fll_pullin`` stimulus in the same testbench, outside the
+suite, put it at 829 cycles. 72 channels at 830 cycles use about 60,000 of
+the 491,040 cycles in a millisecond.
 
 Verification
 ------------
@@ -978,6 +986,12 @@ floating-point expectations.
      - DLL noise bandwidth at 30, 35 and 45 dB-Hz within 25% of the programmed value, from long runs on model-made dumps
    * - ``loop_fll_pullin``
      - four hand-offs at 35 dB-Hz started 30 Hz off lock and stay locked
+   * - ``loop_pullin_35_242``, ``loop_pullin_35_100``, ``loop_pullin_33_242``, ``loop_pullin_33_100``
+     - 20 hand-offs each, 242 or 100 Hz off with a 20 Hz/s ramp, lock within 1.2 s at 35 dB-Hz and 1.5 s at 33 dB-Hz, held for 1 s
+   * - ``loop_outage_35``
+     - locked channels at 35 dB-Hz lose the signal for 500 ms, coast by the state table, and lock again within 0.3 s of its return
+   * - ``loop_reset_gains``
+     - host starts on both bands with the reset configuration of their band lock and track
    * - ``loop_halfslip``
      - a half-cycle slip at mid-bit after bit sync is counted once
    * - ``loop_bitsync``
@@ -1007,6 +1021,16 @@ Limits
   with another tap noise moves its threshold too.
 * The hand-off treats the acquisition and tracking streams as having the same
   filter delay.
+* The lock times from a hand-off are statistical. The floating-point model
+  of this loop locks in time and holds lock in 994 and 996 of 1,000 runs at
+  33 dB-Hz (242 and 100 Hz off) and in 997 and 1,000 at 35 dB-Hz (printed by the
+  ``loop_pullin_*`` tests), so a small share of weak hand-offs needs longer
+  or a second try.
+* A block is found weak only at its end, so ``acc`` integrates noise from the
+  moment the signal goes until the first weak block end, 20 to 40 ms later,
+  and again in any later noise block that is not weak while the mode is still
+  lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 7.2 Hz/s in the runs
+  of ``loop_outage_35``.
 * Bit sync is a race of 20 counters to 32 sign changes while locked. It is
   reliable above about 28 dB-Hz.
 * The NH search of a host-started L5 channel needs three error-free runs of

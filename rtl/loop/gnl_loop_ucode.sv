@@ -1,7 +1,8 @@
 // Micro-operation table of the loop engine. Operations are in program order,
 // branch targets are absolute table addresses, and the scoreboard in
-// gnl_loop_core takes care of every latency. Registers are named by their
-// roles in gnl_loop_pkg.
+// gnl_loop_core takes care of every latency. Within each commented group the
+// entries are ordered so that independent work fills those latencies.
+// Registers are named by their roles in gnl_loop_pkg.
 module gnl_loop_ucode
   import gnl_loop_pkg::*;
 (
