@@ -76,10 +76,10 @@ package gnl_loop_pkg;
   } task_e;
 
   localparam logic [PC_W-1:0] PC_UPDATE = 10'd0;
-  localparam logic [PC_W-1:0] PC_REINIT = 10'd526;
-  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd601;
-  localparam logic [PC_W-1:0] PC_SEED = 10'd653;
-  localparam logic [PC_W-1:0] PC_STATUS = 10'd737;
+  localparam logic [PC_W-1:0] PC_REINIT = 10'd528;
+  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd603;
+  localparam logic [PC_W-1:0] PC_SEED = 10'd655;
+  localparam logic [PC_W-1:0] PC_STATUS = 10'd739;
 
   // Operand fields read by MOVF
   localparam int unsigned F_TAP_I0 = 0;
