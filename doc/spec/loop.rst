@@ -565,12 +565,16 @@ weak flag and count clear.
 * Wait (0): the PLL acts alone, ``acc`` holds. Ends in lock when the lock
   metric passes the threshold, or after 25 blocks of 20 ms that were not
   weak (500 ms with a signal present) with a return to pull-in at stage 2
-  when ``fll_en`` is set.
+  when ``fll_en`` is set on an L1 channel.
 * Lock (2): the PLL acts alone and ``acc`` integrates. Ends in wait mode when
   the lock metric falls below half the threshold.
 
 The higher bar out of pull-in keeps the hand-over from firing while the FLL
-still moves the frequency. The checks run at each block end, after the lock
+still moves the frequency. L5 channels never enter pull-in. Their prompt
+carries the NH20 code, which turns the sign around from one millisecond to
+the next, so the cross and dot products would cancel. Hand-offs go to L1
+channels only, and an L5 channel that loses lock stays in wait mode and
+relocks with the PLL from its coasted frequency. The checks run at each block end, after the lock
 metric is updated, with ``nz`` from the signal power step and ``c.wbp``
 before it is cleared:
 
@@ -586,7 +590,7 @@ before it is cleared:
        mode = 2
    else if weak == 0:
        cnt = cnt + 1
-       if cnt >= 25 and g.fll_en:
+       if cnt >= 25 and g.fll_en and band == 0:
            mode = 1;  cnt = 0;  c.fcnt = 192
            c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
    c.fll = mode + (weak << 2) + (cnt << 8)
