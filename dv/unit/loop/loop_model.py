@@ -329,7 +329,7 @@ class LoopModel:
                 cn0 = satu(mul(ld, DB_SCALE, 24) + 7680, 16)
             c.cn0 = cn0
             c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
-            self._carrier_mode(c, cfg, nz)
+            self._carrier_mode(c, cfg, nz, band)
             c.si = c.sq = c.wbp = 0
 
         # Half-cycle check
@@ -384,7 +384,7 @@ class LoopModel:
         c.fcnt = n + 1
         return mode, cnt
 
-    def _carrier_mode(self, c, cfg, nz):
+    def _carrier_mode(self, c, cfg, nz, band):
         """Carrier mode checks at a block end, after the lock metric."""
         weak = 1 if c.wbp < s48(s48(wrap48(nz << 4) + wrap48(nz << 3)) + nz) else 0
         mode = c.fll & 3
@@ -400,7 +400,7 @@ class LoopModel:
             mode = MODE_LOCK
         elif not weak:
             cnt += 1
-            if cnt >= WAIT_BLOCKS and cfg["fll_en"]:
+            if cnt >= WAIT_BLOCKS and cfg["fll_en"] and band == 0:
                 mode, cnt = MODE_PULL, 0
                 c.fcnt = PULL_LONG_SUMS
                 c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
