@@ -267,7 +267,7 @@ Channel state
      - prompt amplitude, square root of the signal power, in tap units
    * - 36
      - ``fll``
-     - carrier mode, bits 1:0 mode (0 wait, 1 pull-in, 2 lock), bit 2 weak block, bits 12:8 wait count
+     - carrier mode, bits 1:0 mode (0 wait, 1 pull-in, 2 lock), bit 2 weak block, bit 3 signal gone, bits 12:8 wait count
    * - 37
      - ``lastfrac``
      - code fraction of the last dump (``dump.code_frac``)
@@ -435,23 +435,24 @@ Carrier loop
 ~~~~~~~~~~~~
 
 The phase discriminator and the PLL filter run on every update. ``mode``,
-``weak`` and ``cnt`` are fields of ``c.fll`` (see Carrier modes).
+``weak``, ``gone`` and ``cnt`` are fields of ``c.fll`` (see Carrier modes).
 
 .. code-block:: text
 
    (-, mp) = atan(I[3], Q[3])
    qs = (I[3] < 0) ? -Q[3] : Q[3]
    ep = mul(div(qs, c.samp << 1), 20861, 16)
-   mode = c.fll & 3;  weak = (c.fll >> 2) & 1;  cnt = (c.fll >> 8) & 31
+   mode = c.fll & 3;  weak = (c.fll >> 2) & 1;  gone = (c.fll >> 3) & 1
+   cnt = (c.fll >> 8) & 31
    if mode == 1 and g.fll_en == 0:  mode = 0
-   t1 = weak ? 0 : mul(g.pll_k1, ep, 12)
-   t2 = weak ? 0 : mul(g.pll_k2, ep, 12)
+   t1 = gone ? 0 : mul(g.pll_k1, ep, 12)
+   t2 = gone ? 0 : mul(g.pll_k2, ep, 12)
    if mode == 2 and weak == 0:  c.acc = c.acc + t2
    c.freq = (c.freq + t2) + (c.acc >> 6)
    if mode == 1:  pull-in step (below)
    r = sat((c.freq >> 8) + t1, 32)
    c.rate = r
-   c.fll = mode + (weak << 2) + (cnt << 8)
+   c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
 
 The phase discriminator is the decision-directed ``Q sign(I) / A``. The
 divider returns ``qs / 2A`` in ``2^-16`` units, limited to plus or minus one,
@@ -481,7 +482,10 @@ still added to ``freq`` every dump:
    * - Wait (PLL not yet locked)
      - held
      - ``+ t2 + (acc >> 6)``
-   * - Any mode, weak block (signal gone)
+   * - Any mode, last block weak
+     - held
+     - as in the mode
+   * - Any mode, last two blocks weak (signal gone)
      - held
      - ``+ (acc >> 6)``, with ``t1 = t2 = 0``, so the NCO coasts on the last frequency and ramp
 
@@ -554,7 +558,8 @@ Carrier modes
 ~~~~~~~~~~~~~
 
 ``c.fll`` holds the carrier mode (bits 1:0), the weak flag of the last block
-(bit 2) and the wait count (bits 12:8). A reinit sets pull-in mode
+(bit 2), the gone flag, set when the last two blocks were both weak (bit 3),
+and the wait count (bits 12:8). A reinit sets pull-in mode
 (``fcnt = 0``) after a hand-off start and wait mode after any other, with the
 weak flag and count clear.
 
@@ -581,6 +586,7 @@ before it is cleared:
 .. code-block:: text
 
    weak = c.wbp < ((nz << 4) + (nz << 3)) + nz          mean below 1.25 nz
+   gone = weak and ((c.fll >> 2) & 1)
    mode = c.fll & 3;  cnt = (c.fll >> 8) & 31;  th = g.lock_thresh
    if mode == 2:
        if c.lockm < (th >> 1):  mode = 0;  cnt = 0
@@ -593,15 +599,20 @@ before it is cleared:
        if cnt >= 25 and g.fll_en and band == 0:
            mode = 1;  cnt = 0;  c.fcnt = 192
            c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
-   c.fll = mode + (weak << 2) + (cnt << 8)
+   c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
 
 A block is weak when its mean prompt power is below 1.25 times the noise
 power, which a present signal of 30 dB-Hz (mean 2 ``nz``) gives in about 3%
 of blocks and an absent one (mean ``nz``, deviation 0.22 ``nz``) in about 87%.
-A weak block freezes both loops for the next 20 ms, and wait mode does not
-count it. A signal that is gone for 500 ms therefore leaves the channel
-coasting in wait mode with ``acc`` held, and the PLL relocks from there when
-the signal returns.
+A weak block holds ``acc`` and the FLL step for the next 20 ms, and wait
+mode does not count it. Two weak blocks in a row also stop the PLL and DLL
+terms, so a signal that is gone for 500 ms leaves the channel coasting in
+wait mode with ``acc`` held, and the PLL relocks from there when the signal
+returns. We stop the loops only after the second weak block because a false
+weak block at 30 dB-Hz, which would stop the PLL for 20 ms, raised the slip
+rate of the floating-point loop model of the tracking tests from 0.09% to
+0.175% of 800 ms runs at 20 Hz/s (20,000 runs each), while two false weak
+blocks in a row come about once in 1,400 blocks.
 
 Pull-in range and lock time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -639,7 +650,7 @@ Code loop
    pl = mul(I[4], I[4], 0) + mul(Q[4], Q[4], 0)
    D  = div(pe - pl, s << 3)
    aid = mul(r, A, 37)        A = 89246074 (L1) or 1195121335 (L5)
-   code = satu((aid + c.cbase) + (weak ? 0 : mul(g.dll_k1, D, 8)), 32)
+   code = satu((aid + c.cbase) + (gone ? 0 : mul(g.dll_k1, D, 8)), 32)
    c.dlld = D
 
 For an E-L spacing of one chip ``pe - pl = 2 s e`` near the tracking point,

@@ -76,10 +76,10 @@ package gnl_loop_pkg;
   } task_e;
 
   localparam logic [PC_W-1:0] PC_UPDATE = 10'd0;
-  localparam logic [PC_W-1:0] PC_REINIT = 10'd528;
-  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd603;
-  localparam logic [PC_W-1:0] PC_SEED = 10'd655;
-  localparam logic [PC_W-1:0] PC_STATUS = 10'd739;
+  localparam logic [PC_W-1:0] PC_REINIT = 10'd540;
+  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd615;
+  localparam logic [PC_W-1:0] PC_SEED = 10'd667;
+  localparam logic [PC_W-1:0] PC_STATUS = 10'd751;
 
   // Operand fields read by MOVF
   localparam int unsigned F_TAP_I0 = 0;
@@ -209,6 +209,10 @@ package gnl_loop_pkg;
 
   // Update task, signal power and carrier loop
   localparam logic [RA_W-1:0] R_LIVE = 5'd6;
+  localparam logic [RA_W-1:0] R_RUN = 5'd6;
+  localparam logic [RA_W-1:0] R_BGONE = 5'd6;
+  localparam logic [RA_W-1:0] R_GONE = 5'd19;
+  localparam logic [RA_W-1:0] R_RUNC = 5'd24;
   localparam logic [RA_W-1:0] R_MODE = 5'd14;
   localparam logic [RA_W-1:0] R_WEAK = 5'd15;
   localparam logic [RA_W-1:0] R_K2 = 5'd16;
