@@ -53,6 +53,7 @@ class Loops:
         self.acc = np.zeros(runs)
         self.mode = np.full(runs, PULL if pull_in else WAIT)
         self.weak = np.zeros(runs, dtype=bool)
+        self.gone = np.zeros(runs, dtype=bool)
         self.count = np.zeros(runs, dtype=int)
         self.fcnt = np.zeros(runs, dtype=int)
         self.sum_now = np.zeros(runs, dtype=complex)
@@ -90,8 +91,8 @@ class Loops:
         mode = np.where((self.mode == PULL) & (self.loop["fll_en"] == 0), WAIT, self.mode)
         qs = np.where(prompt.real < 0, -prompt.imag, prompt.imag)
         ep = np.clip(qs / (2 * amplitude), -1.0, 1.0) / np.pi
-        t1 = np.where(self.weak, 0.0, g["prop"] * ep)
-        t2 = np.where(self.weak, 0.0, g["integ"] * ep)
+        t1 = np.where(self.gone, 0.0, g["prop"] * ep)
+        t2 = np.where(self.gone, 0.0, g["integ"] * ep)
         self.acc = np.where((mode == LOCK) & ~self.weak, self.acc + t2, self.acc)
         self.freq = self.freq + t2 + self.acc / 64
         mode = self.pull_in(prompt, mode)
@@ -100,7 +101,7 @@ class Loops:
 
         # Code loop normalized by the prompt's signal power
         disc = np.clip((np.abs(early) ** 2 - np.abs(late) ** 2) / (2 * signal), -4.0, 4.0)
-        dll = np.where(self.weak, 0.0, g["dll"] * disc)
+        dll = np.where(self.gone, 0.0, g["dll"] * disc)
 
         # Bit sync on L1, counted while locked
         flip = (prompt.real < 0) != (self.previous.real < 0)
@@ -175,6 +176,7 @@ class Loops:
         for name in ("products", "sum_now", "sum_last"):
             setattr(self, name, np.where(again, 0.0, getattr(self, name)))
         self.mode, self.count = mode, count
+        self.gone = np.where(end, weak & self.weak, self.gone)
         self.weak = np.where(end, weak, self.weak)
         self.block = np.where(end, 0.0, self.block)
         self.block_power = np.where(end, 0.0, self.block_power)

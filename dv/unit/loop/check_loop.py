@@ -321,33 +321,36 @@ def check_outage(scn, fail):
             fail("%s: not locked when the signal went" % tag)
 
         # The state table of the loop specification, dump by dump through the gap
-        broken, weak, open_lock = 0, [], 0
+        broken, weak, coast, open_lock = 0, [], [], 0
         for n in range(gone, back + 1):
             before, after = trace[n - 1], trace[n]
-            mode, held = before["fll"] & 3, (before["fll"] >> 2) & 1
+            mode, held, stopped = before["fll"] & 3, (before["fll"] >> 2) & 1, (before["fll"] >> 3) & 1
             if held:
                 weak.append(n)
-                broken += after["acc"] != before["acc"] or after["freq"] - before["freq"] != after["acc"] >> 6
-            elif mode == lm.MODE_LOCK:
-                open_lock += 1
-            else:
+            if stopped:
+                coast.append(n)
+                broken += after["freq"] - before["freq"] != after["acc"] >> 6
+            if held or mode != lm.MODE_LOCK:
                 broken += after["acc"] != before["acc"]
+            else:
+                open_lock += 1
 
         # The same seen in the engine's own updates: no DLL term and a straight carrier coast
-        held_set = set(weak)
+        held_set = set(coast)
         rate = {n: upd[n - 1][0] for n in range(1, run["dumps"])}
         cbase = lm.s48(run["start_code"] - lm.mul(run["start_carr"], lm.AID_L1, 37))
-        code_moved = sum(1 for n in weak if upd[n - 1][1] != lm.s48(lm.mul(upd[n - 1][0], lm.AID_L1, 37) + cbase))
-        bent = sum(1 for n in weak if n - 2 in held_set and n - 1 in held_set
+        code_moved = sum(1 for n in coast if upd[n - 1][1] != lm.s48(lm.mul(upd[n - 1][0], lm.AID_L1, 37) + cbase))
+        bent = sum(1 for n in coast if n - 2 in held_set and n - 1 in held_set
                    and abs((rate[n] - rate[n - 1]) - (rate[n - 1] - rate[n - 2])) > 1)
         acc_hz_s = abs(trace[back]["acc"] - trace[gone - 1]["acc"]) / 2 ** 14 * 1e3 * FS_L1 / 2 ** 32
         worst_acc = max(worst_acc, acc_hz_s)
         pulled = [n for n in range(gone, run["dumps"]) if trace[n]["fll"] & 3 == lm.MODE_PULL]
         ramp_hz = (trace[back]["acc"] / 2 ** 14) * 1e3 * FS_L1 / 2 ** 32
-        print("%s: of %d gap dumps %d held as weak and %d still in lock mode; acc moved %.2f Hz/s over the gap; "
+        print("%s: of %d gap dumps %d after a weak block, %d coasting after two, %d integrating in lock mode; "
+              "acc moved %.2f Hz/s over the gap; "
               "%d state-table breaks, %d code rates off the carrier aiding, %d carrier steps off a straight coast; "
               "at the return frequency error %+.2f Hz, acc %+.2f Hz/s against the true %+.1f Hz/s; lock again %s ms "
-              "after the return" % (tag, back - gone, len(weak), open_lock, acc_hz_s, broken, code_moved, bent,
+              "after the return" % (tag, back - gone, len(weak), len(coast), open_lock, acc_hz_s, broken, code_moved, bent,
                                     trace[back]["freq_err"], ramp_hz, run["ramp"], run["lock_ms"]))
         if broken or code_moved or bent:
             fail("%s: a loop moved where the state table holds it (%d state, %d code, %d carrier)"

@@ -239,11 +239,12 @@ class LoopModel:
         ep = mul(div(qs, wrap48(c.samp << 1)), INV_PI, 16)
         mode = c.fll & 3
         weak = (c.fll >> 2) & 1
+        gone = (c.fll >> 3) & 1
         cnt = (c.fll >> 8) & 31
         if mode == MODE_PULL and not cfg["fll_en"]:
             mode = MODE_WAIT
-        t1 = 0 if weak else mul(cfg["pll_k1"], ep, 12)
-        t2 = 0 if weak else mul(cfg["pll_k2"], ep, 12)
+        t1 = 0 if gone else mul(cfg["pll_k1"], ep, 12)
+        t2 = 0 if gone else mul(cfg["pll_k2"], ep, 12)
         if mode == MODE_LOCK and not weak:
             c.acc = s48(c.acc + t2)
         c.freq = s48(s48(c.freq + t2) + (c.acc >> 6))
@@ -251,7 +252,7 @@ class LoopModel:
             mode, cnt = self._pull_in(c, cfg, ip, qp, weak, mode, cnt)
         r = sat(s48((c.freq >> 8) + t1), 32)
         c.rate = r
-        c.fll = mode + (weak << 2) + (cnt << 8)
+        c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
 
         # Code loop
         ie, qe = tap(d, TAP_E)
@@ -261,7 +262,7 @@ class LoopModel:
         dd = div(s48(pe - pl), wrap48(spow << 3))
         c.dlld = dd
         aid = mul(r, AID_L5 if band else AID_L1, 37)
-        code = satu(s48(s48(aid + c.cbase) + (0 if weak else mul(cfg["dll_k1"], dd, 8))), 32)
+        code = satu(s48(s48(aid + c.cbase) + (0 if gone else mul(cfg["dll_k1"], dd, 8))), 32)
         out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
 
         # Bit synchronization, from the NH20 code on L5
@@ -387,6 +388,7 @@ class LoopModel:
     def _carrier_mode(self, c, cfg, nz, band):
         """Carrier mode checks at a block end, after the lock metric."""
         weak = 1 if c.wbp < s48(s48(wrap48(nz << 4) + wrap48(nz << 3)) + nz) else 0
+        gone = weak & ((c.fll >> 2) & 1)
         mode = c.fll & 3
         cnt = (c.fll >> 8) & 31
         thr = cfg["lock_thresh"]
@@ -404,7 +406,7 @@ class LoopModel:
                 mode, cnt = MODE_PULL, 0
                 c.fcnt = PULL_LONG_SUMS
                 c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
-        c.fll = mode + (weak << 2) + (cnt << 8)
+        c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
 
     def _after_sums(self, c, cfg, d, ip, band, out):
         qp = tap(d, TAP_P)[1]
