@@ -86,7 +86,7 @@ with its old generation, and gnl_trk drops it.
 
 Latency from a request to its output depends on what runs before it. A status
 read waits for any pending reinit and at most one running task (the longest
-is an update of about 830 cycles) and then takes about 60 cycles. A read
+is an update of about 850 cycles) and then takes about 60 cycles. A read
 that meets a reinit of its channel therefore returns the state after it.
 
 Reset
@@ -928,7 +928,7 @@ makes it positive. With ``EN_MPMON = 0`` the outer amplitudes stay zero.
 Cycles
 ------
 
-The update program has 526 entries, with branches that skip the block end,
+The update program has 540 entries, with branches that skip the block end,
 the bit and NH sync search, the pull-in step and the outer taps. Within each
 commented group of the table the entries are ordered so that independent
 operations fill the latency of the one before, because every dependent ALU
@@ -944,23 +944,23 @@ named tests:
      - Max
      - Budget
    * - Full build, ``loop_track`` (40 dB-Hz, 1,500 dumps)
-     - 544
-     - 821
+     - 554
+     - 837
      - 6,800
    * - Full build, ``loop_track_bp`` (40% backpressure on ``o_upd``, 400 dumps)
-     - 525
-     - 711
+     - 534
+     - 727
      - 6,800
    * - ``EN_L5 = 0``, ``EN_MPMON = 0``, ``loop_track_l1only`` (600 dumps)
-     - 494
-     - 779
+     - 503
+     - 795
      - 6,800
 
 The longest update is a dump in pull-in mode that ends both an 8 ms FLL block
 and a 20 ms block. It runs all five divisions of the update and the CORDIC
 twice. The back-to-back stimulus above does not contain it, and a cycle
 trace of the ``loop_fll_pullin`` stimulus in the same testbench, outside the
-suite, put it at 829 cycles. 72 channels at 830 cycles use about 60,000 of
+suite, put it at 845 cycles. 72 channels at 845 cycles use about 61,000 of
 the 491,040 cycles in a millisecond.
 
 Verification
@@ -1044,8 +1044,8 @@ Limits
 * A block is found weak only at its end, so ``acc`` integrates noise from the
   moment the signal goes until the first weak block end, 20 to 40 ms later,
   and again in any later noise block that is not weak while the mode is still
-  lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 7.2 Hz/s in the runs
-  of ``loop_outage_35``.
+  lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 11.4 Hz/s in the
+  eight runs of ``loop_outage_35``, against a true ramp of 20 Hz/s.
 * Bit sync is a race of 20 counters to 32 sign changes while locked. It is
   reliable above about 28 dB-Hz.
 * The NH search of a host-started L5 channel needs three error-free runs of
