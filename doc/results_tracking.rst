@@ -27,8 +27,8 @@ noise bandwidth ``Bn`` has a time constant of ``1 / (4 Bn)``, 0.25 s at
 steady jitter after a few time constants (its variance grows as
 ``1 - exp(-2 t / tau)``). A 300 ms run measured from its start therefore
 shows well below the steady jitter. After 500 ms of settling the measured
-window holds about 99% of the steady variance at the bandwidth we measure at
-30 dB-Hz (1.09 Hz, below).
+window holds about 98% of the steady variance at the bandwidth we measure at
+30 dB-Hz (1.08 Hz, below).
 
 The harness is built with 8 L1 channels and one L5 channel, with the
 default ``EN_L5 = 1`` and ``EN_MPMON = 1``, and pairs enter gnl_trk every 20
@@ -70,19 +70,25 @@ Understanding GPS: Principles and Applications:
 with an early-late spacing D of one chip (tap offsets +128 and -128 of taps 2
 and 4), T = 1 ms and C/N0 = 30 dB-Hz. We take ``B_n`` as the DLL noise
 bandwidth measured at 30 dB-Hz (test ``loop_bn_30``, below), which is
-1.088 Hz, where ``dll_k1 = 66`` programs 1.006 Hz. The textbook jitter is
-then 0.0404 chip (0.0388 chip at the programmed bandwidth). A ratio far
+1.084 Hz, where ``dll_k1 = 66`` programs 1.006 Hz. The textbook jitter is
+then 0.0403 chip (0.0388 chip at the programmed bandwidth). A ratio far
 below one would mean that the loop is narrower than measured or that the
 runs are not in steady state, so the check also fails a ratio below 1/1.5.
 
 Loop configuration
 ------------------
 
-Every channel uses the host default of the loop specification, an 18 Hz
-third-order PLL, a 5 Hz FLL assist and a 1 Hz DLL. ``track_30dbhz`` runs it
-with ``fll_en = 0`` and ``track_30dbhz_fll`` with the default ``fll_en = 1``.
-The assist only acts above about 38 dB-Hz, so at 30 dB-Hz both tests run the
-same loop and give the same figures.
+Every channel uses the L1 reset configuration of the loop specification,
+which the generator decodes from the register package's reset words: an
+18 Hz third-order PLL, a pull-in FLL whose widest stage is 10 Hz, and a
+1 Hz DLL. ``track_30dbhz`` runs it with ``fll_en = 0`` and
+``track_30dbhz_fll`` with the reset value ``fll_en = 1``. A host start
+leaves the channel in wait mode, where the PLL acts alone and its third
+integrator holds until the first lock. The pull-in only starts after 25
+blocks without lock, which a run started on the signal never reaches, so
+both tests run the same loop. At 30 dB-Hz about 3% of the 20 ms blocks are
+weak, which holds the third integrator for the next block, and two weak
+blocks in a row, about one block in 1,400, also stop the PLL and DLL.
 
 ==============  =======
 Field           Value
@@ -99,7 +105,10 @@ lock_thresh     32768
 We also hold the RTL to a floating-point model of the same loop equations
 (``dv/track/track_float.py``), one step per millisecond, with correlated
 early, prompt and late noise, the one-epoch update delay and 0.2 dB of
-implementation loss. It runs 2,000 runs of the same 800 ms.
+implementation loss. It carries the carrier modes, weak blocks, bit sync and
+the pull-in of the loop specification, and runs 2,000 runs of the same
+800 ms. The loop engine's pull-in tests use it too, for 1,000 hand-offs of
+each case.
 
 Results
 -------
@@ -114,34 +123,35 @@ Results
      - Result
    * - track_30dbhz (``make test-track_30dbhz``)
      - No cycle slip, RMS code error at most 0.05 chip and 1.5 times the
-       textbook jitter (0.0404 chip), at 30 dB-Hz and 20 Hz/s, ``fll_en = 0``
-     - 0 of 12 runs slip in 800 ms, RMS code error 0.0470 chip over
-       3,600 epochs, 1.16 times the textbook jitter (1.21 times at the
+       textbook jitter (0.0403 chip), at 30 dB-Hz and 20 Hz/s, ``fll_en = 0``
+     - 0 of 12 runs slip in 800 ms, RMS code error 0.0467 chip over
+       3,600 epochs, 1.16 times the textbook jitter (1.20 times at the
        programmed bandwidth)
-     - 1 of 2,000 runs slips in 800 ms, RMS code error 0.0415 chip, 1.03
+     - 0 of 2,000 runs slip in 800 ms, RMS code error 0.0421 chip, 1.04
        times
      - pass
    * - track_30dbhz_fll (``make test-track_30dbhz_fll``)
      - The same with the host default, ``fll_en = 1``
      - the same 12 runs, figure for figure
-     - the same as above, the assist never acts at 30 dB-Hz
+     - the same as above, the pull-in never starts on these runs
      - pass
    * - track_dll_pullin (``make test-track_dll_pullin``)
      - At 45 dB-Hz, channels started 0.3 chip ahead and 0.3 chip behind
        end within 25% of a first-order loop at the programmed 1.006 Hz
        after 100 ms (0.202 chip over the last five epochs)
      - +0.151 and -0.143 chip, 25% and 29% short of the first-order loop
+       (release 1.0 RTL, not run again)
      - +0.149 and -0.149 chip (floating point, 200 runs each)
      - fail
 
-The RTL tracks without a slip, and its code error is 13% above the
+The RTL tracks without a slip, and its code error is 11% above the
 floating-point model's. Two things stand behind that gap.
 
 * The implementation loss is larger than the model's 0.2 dB. From the
   early, prompt and late powers of the 12 runs we measure a signal to noise
   ratio per dump of 0.69 to 0.86 where 30 dB-Hz would give 1.0, about
   1.2 dB of loss from the 3-bit samples and the rounded correlation peak.
-  At the C/N0 the runs actually see, the textbook jitter at 1.088 Hz is
+  At the C/N0 the runs actually see, the textbook jitter at 1.084 Hz is
   about 0.050 chip.
 * The noise power in the taps is not exactly ``NZ``. We measure 0.99 to
   1.12 times ``NZ``, depending on the PRN, and the excess reads as signal
@@ -150,6 +160,14 @@ floating-point model's. Two things stand behind that gap.
 Per-run means of the code error reach 0.086 chip. With a time constant of
 about 0.23 s a 300 ms window holds little more than one independent sample
 of the slow error, so run means of that size are expected.
+
+Before the weak-block rule stopped the PLL and DLL only after two weak
+blocks in a row, the same runs gave 0.0430 chip (1.10 times the textbook
+jitter at the bandwidth measured then), because a
+single false weak block then held the DLL for 20 ms as well. The loop
+specification (Carrier modes) gives the reason for the change, a slip rate
+of the floating-point model of 0.175% of 800 ms runs with the old rule and
+0.09% with the new.
 
 The pull-in test fails in the model as well as in the RTL. The DLL
 discriminator is divided by the prompt's signal power at the current code
@@ -183,17 +201,59 @@ model's own outputs.
    * - loop_bn_30, loop_bn_35, loop_bn_45 (``make test-loop_bn_30`` and so on)
      - DLL noise bandwidth within 25% of the programmed 1.006 Hz, from
        four channels of 25 s each at 30, 35 and 45 dB-Hz
-     - 1.088, 1.155 and 1.029 Hz, bit for bit with the model
+     - 1.084, 1.155 and 1.029 Hz, bit for bit with the model
      - the same
      - pass
    * - loop_fll_pullin (``make test-loop_fll_pullin``)
      - Four hand-offs at 35 dB-Hz, started 30 Hz off with ``fll_en = 1``,
        lock within 1 s and stay locked to 2 s
-     - the same as the model, bit for bit
-     - every channel is pulled in, but all four unlock again after the
-       first lock and two slip 2.6 and 4.4 cycles; the assist never acts
-       below 38 dB-Hz
-     - fail
+     - locked by the status reads at 200 to 250 ms and held to 2 s, bit for
+       bit with the model
+     - the same
+     - pass
+   * - loop_pullin_35_242 (``make test-loop_pullin_35_242``)
+     - 20 hand-offs at 35 dB-Hz, the true Doppler 242 Hz off the handed-off
+       bin centre, 20 Hz/s ramp: lock within 1.2 s and hold it for 1 s,
+       no slip
+     - all 20 lock and hold, after 350 ms median and 960 ms worst, phase
+       within 0.12 cycle of its value at lock, bit for bit with the model
+     - 997 of 1,000 floating-point runs, 339 ms median
+     - pass
+   * - loop_pullin_35_100 (``make test-loop_pullin_35_100``)
+     - The same 100 Hz off
+     - all 20, 270 ms median, 760 ms worst, 0.10 cycle
+     - 1,000 of 1,000, 319 ms median
+     - pass
+   * - loop_pullin_33_242 (``make test-loop_pullin_33_242``)
+     - The same at 33 dB-Hz and 242 Hz off, within 1.5 s
+     - all 20, 400 ms median, 760 ms worst, 0.12 cycle
+     - 994 of 1,000, 399 ms median
+     - pass
+   * - loop_pullin_33_100 (``make test-loop_pullin_33_100``)
+     - The same at 33 dB-Hz and 100 Hz off, within 1.5 s
+     - all 20, 460 ms median, 1,020 ms worst, 0.13 cycle
+     - 996 of 1,000, 399 ms median
+     - pass
+   * - loop_outage_35 (``make test-loop_outage_35``)
+     - Eight locked channels at 35 dB-Hz and 20 Hz/s lose the signal for
+       500 ms: lock again within 0.3 s of its return and hold it for 1 s,
+       no pull-in, and the loops held as the state table says on every
+       dump of the gap
+     - relock after 40 to 120 ms, all held, no state-table break in 4,000
+       gap dumps (2,700 of them coasting after two weak blocks), ``acc``
+       moved by 0.9 to 11.4 Hz/s (see below), bit for bit with the model
+     - the same
+     - pass
+   * - loop_reset_gains (``make test-loop_reset_gains``)
+     - The register package's reset words equal the specification's table
+       for both bands, and four L1 and four L5 host starts at 35 dB-Hz and
+       20 Hz/s with them lock within 1.2 s without a slip, with an RMS code
+       error within 0.05 chip
+     - equal; L1 locks after 60 to 100 ms and L5 after 60 to 187 ms, RMS
+       code error 0.018 chip (L1) and 0.020 L5 chip, lock held 1 s in all
+       eight, bit for bit with the model
+     - the same
+     - pass
    * - loop_halfslip (``make test-loop_halfslip``)
      - A half-cycle slip at mid-bit after bit sync is counted once
      - 0 before, 1 after, bit for bit with the model
@@ -223,6 +283,22 @@ model's own outputs.
      - the same
      - pass
 
+The hand-off runs start with the code up to a quarter chip off, as a half-chip
+code bin leaves it, and a run ends once it has held lock for 1 s. The lock
+flag is the correlation record's, which follows the carrier mode, and a slip
+is a move of half a cycle in the carrier phase error after the first lock.
+All 80 RTL runs pass, but the floating-point model shows that at 33 dB-Hz
+about 0.5% of hand-offs still miss (lock after 1.5 s, or a lock lost within
+the second), so "every run" holds to that rate and not absolutely.
+
+The outage runs keep every rule of the specification's state table, but
+``acc`` is not wholly held while the signal is gone. The block in which the
+signal goes is never weak, because the flag only holds the block after it,
+and a noise block that happens not to be weak still counts while the mode is
+lock, which lasts about five blocks until the lock metric falls below half
+the threshold. Over the eight gaps ``acc`` moved by 0.9 to 11.4 Hz/s this
+way. The relock within 0.3 s was not affected.
+
 The bandwidth is measured from the loop's response to its own code error.
 With ``x`` the true code error at each dump and ``u`` the DLL's share of
 the code rate that the loop engine sends back (in chips per second), we fit
@@ -243,9 +319,9 @@ single stream as the test's own simulation and only analyses it afterwards.
 
 An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
 time, so each of the two target tests takes a little over 3 minutes on two
-free cores. On the shared 8-core machine under a load of about 30 the last
-runs of track_30dbhz and track_30dbhz_fll took 5.4 to 7.7 minutes and the
-pull-in test half a minute.
+free cores. On the shared 8-core machine under a load of about 15 the last
+runs of track_30dbhz and track_30dbhz_fll took 6.8 and 9.7 minutes of wall
+time (389 and 413 CPU seconds), and the pull-in test half a minute.
 
 .. code-block:: text
 

@@ -423,15 +423,21 @@ loop_pullin_33_242       The same at 33 dB-Hz, the lowest C/N0 the specification
 loop_pullin_33_100       The same 100 Hz off.                                                 20
 loop_outage_35           Locked channels at 35 dB-Hz under a 20 Hz/s ramp lose the signal     8
                          for 500 ms and must lock again within 0.3 s of its return and hold
-                         it for 1 s, with no pull-in. On every dump taken after a weak block
-                         the update must show the loops held: the code rate equal to the
-                         carrier aiding alone, the carrier rate on a straight coast, and
-                         ``acc`` unchanged through the gap.
+                         it for 1 s, with no pull-in. ``acc`` must hold on every dump
+                         after a weak block, and after two weak blocks in a row every
+                         update must show the loops stopped: the code rate equal to the
+                         carrier aiding alone and the carrier rate on a straight coast.
 loop_reset_gains         Host starts on both bands with the reset configuration that the      4 + 4
                          register package holds, which must equal the specification's table.
                          Each run must lock within 1.2 s and not slip, and the RMS code error
                          from the first lock must stay within 0.05 chip.
 =======================  ===================================================================  ============
+
+The testbench does not read the loop state RAM. The engine's state words are
+compared through every update and correlation record, which the model
+predicts bit for bit, so a word that wound up would show in the next rates
+it sends. The model's own ``acc`` and ``freq`` are then held to the
+specification's state table on every dump of an outage.
 
 Twenty runs that all pass put the chance of a failing run below about 14%
 at 95% confidence, not at zero, so each pull-in check also prints the figure
@@ -439,6 +445,11 @@ of the floating-point model of the same loop (``dv/track/track_float.py``)
 over 1,000 runs, which takes a few seconds. The outage test has eight runs,
 four on each ramp sign. Each checks several hundred held dumps, but eight
 relocks bound the chance of a slow relock only below about 31%.
+
+Run two at a time by name on the shared machine (load about 15),
+the four pull-in tests took 63, 57, 73 and 82 CPU seconds, the outage test
+54 and the reset-configuration test 22, 351 in all, with the testbench
+build shared with the other loop tests.
 
 Coverage
 --------
@@ -622,9 +633,9 @@ Open cases
 
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
 each with its reason there and a line in the README's known issues:
-``loop_fll_pullin`` and ``track_dll_pullin`` (the loop design, the model
-agrees), and the proof task ``fifo_order_prove`` (the FIFO's induction does
-not close, see ``doc/formal.rst``).
+``track_dll_pullin`` (the loop design, the model agrees), and the proof task
+``fifo_order_prove`` (the FIFO's induction does not close, see
+``doc/formal.rst``).
 
 The stalled-reset tests check only what the interface specification states
 about a reset of one domain. It leaves these cases open, so the tests accept
