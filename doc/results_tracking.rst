@@ -163,11 +163,10 @@ of the slow error, so run means of that size are expected.
 
 Before the weak-block rule stopped the PLL and DLL only after two weak
 blocks in a row, the same runs gave 0.0430 chip (1.10 times the textbook
-jitter at the bandwidth measured then), because a
-single false weak block then held the DLL for 20 ms as well. The loop
-specification (Carrier modes) gives the reason for the change, a slip rate
-of the floating-point model of 0.175% of 800 ms runs with the old rule and
-0.09% with the new.
+jitter at the bandwidth measured then), because a single false weak block
+then held the DLL for 20 ms as well. The loop specification (Carrier modes)
+gives the reason for the change, a slip rate of the floating-point model of
+0.175% of 800 ms runs with the old rule and 0.09% with the new.
 
 The pull-in test fails in the model as well as in the RTL. The DLL
 discriminator is divided by the prompt's signal power at the current code

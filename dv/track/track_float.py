@@ -43,7 +43,7 @@ class Loops:
     point. Frequencies are in Hz, and acc in Hz so that a 64th of it is added to freq every millisecond,
     as in the specification."""
 
-    def __init__(self, loop, runs, rate, noise_power, pull_in, rng):
+    def __init__(self, loop, runs, rate, noise_power, pull_in):
         self.loop = loop
         self.g = gains(loop)
         self.noise_power = noise_power
@@ -229,7 +229,7 @@ def predict(loop, spacing, cn0_dbhz, ms, ramp, runs=2000, seed=1, code_start=0.0
     slope = np.where(rng.integers(0, 2, runs) == 1, ramp, -ramp)
     sig = Signal(rng, runs, cn0_dbhz, spacing, doppler0, slope, code_start, total)
     sig.phase_err = np.zeros(runs)
-    loops = Loops(loop, runs, doppler0.copy(), sig.noise_power, False, rng)
+    loops = Loops(loop, runs, doppler0.copy(), sig.noise_power, False)
     rate, code_rate_err = doppler0.copy(), np.zeros(runs)
     pending = None
     worst = np.zeros(runs)
@@ -260,7 +260,7 @@ def pullin(loop, cn0_dbhz, offset, ramp, lock_ms, hold_ms, runs=1000, seed=1, sp
     slope = np.where(np.arange(runs) % 4 < 2, ramp, -ramp)
     sig = Signal(rng, runs, cn0_dbhz, spacing, doppler0, slope, rng.uniform(-0.25, 0.25, runs), total)
     start = doppler0 - sign * offset
-    loops = Loops(loop, runs, start, sig.noise_power, True, rng)
+    loops = Loops(loop, runs, start, sig.noise_power, True)
     rate, code_rate_err = start.copy(), np.zeros(runs)
     pending = None
     first = np.full(runs, -1)
