@@ -376,14 +376,15 @@ L5 set in channels NUM_L1_CH and up:
 ============  ==========  ==========
 Register      L1 reset    L5 reset
 ============  ==========  ==========
-CH_LOOP_PLL   0x25FD0E1C  0x25FD0E1C
-CH_LOOP_FD    0x00420520  0x00420520
+CH_LOOP_PLL   0x25FD0E1C  0x079902D2
+CH_LOOP_FD    0x00420520  0x000D0106
 CH_LOOP_CTRL  0x00158000  0x00158000
 ============  ==========  ==========
 
 A channel that the host starts, or that a hand-off or a seed starts, without
 any write to its loop words therefore runs with its own band's gains (see
-Starts from the loop engine). In this release the two sets are equal.
+Starts from the loop engine). The L5 gains are the L1 gains scaled to the L5
+sample rate (loop specification, Configuration).
 
 A tap offset is a 10-bit two's complement number of 1/256 chip, added to the
 prompt code phase. A positive offset reads the code ahead of prompt, so the
