@@ -77,6 +77,16 @@ def parse_tables(text):
     return rows
 
 
+def band_resets(text):
+    """L5 reset values of the channel registers whose reset depends on the band."""
+    resets = {}
+    for line in text.splitlines():
+        match = re.match(r"^([A-Z][A-Z0-9_]+)\s+(0x[0-9A-Fa-f]{8})\s+(0x[0-9A-Fa-f]{8})\s*$", line)
+        if match:
+            resets[match.group(1)] = int(match.group(3), 16)
+    return resets
+
+
 def parse_reset(text, name, builds):
     if text == "build":
         return builds[name]
@@ -91,6 +101,7 @@ def register_map(params, path=INTERFACE):
     builds = build_values(params)
     num_ch = params["NUM_L1_CH"] + (params["NUM_L5_CH"] if params["EN_L5"] else 0)
     counts = {"bands": 2, "rings": 3, "channels": num_ch}
+    l5_resets = band_resets(text)
     registers = []
     for table in parse_tables(text):
         first = table[0][1]
@@ -99,7 +110,10 @@ def register_map(params, path=INTERFACE):
             for index in range(counts[kind]):
                 for offset, name, access, reset, fields in table:
                     addr = base + stride * index + int(offset, 16)
-                    registers.append(Register(name, addr, access, parse_reset(reset, name, builds), fields,
+                    value = parse_reset(reset, name, builds)
+                    if kind == "channels" and index >= params["NUM_L1_CH"] and name in l5_resets:
+                        value = l5_resets[name]
+                    registers.append(Register(name, addr, access, value, fields,
                                               field_mask(fields), kind, index))
         else:
             for offset, name, access, reset, fields in table:
