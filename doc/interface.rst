@@ -79,12 +79,59 @@ accepted and answered once the sweep has finished.
 
 A sample reset alone leaves the core running. The asynchronous sample FIFO is
 always reset as a whole, and samples taken while either side is in reset are
-discarded. The core then sets the sticky ``SAMPLE_RESTART`` status bit, clears
-``TIMEBASE.VALID``, and aborts a snapshot capture in progress with an
-acquisition record of status ``ACQ_ABORT_RESTART``. SC keeps counting the
-samples that reach the core, so after a restart it no longer matches the
-number of samples the ADC delivered. The host re-arms the time base by writing
-``TIMEBASE.REARM`` once it has re-established time.
+discarded. When the FIFO runs again, the core sets the sticky
+``SAMPLE_RESTART`` status bit, clears ``TIMEBASE.VALID``, and aborts a
+snapshot capture in progress with an acquisition record of status
+``ACQ_ABORT_RESTART``. SC keeps counting the samples that reach the core, so
+after a restart it no longer matches the number of samples the ADC delivered.
+The host re-arms the time base by writing ``TIMEBASE.REARM`` once it has
+re-established time.
+
+A restart loses every sample taken from the sample edge before the first edge
+that sees ``i_sample_rst_n`` low until the FIFO's reset handshake has closed.
+After the release the handshake needs two edges for the reset synchronizer,
+four settling edges and two rounds of toggle and echo. Each round crosses
+three flops in each domain and takes at most six sample edges while the core
+clock runs at least three times as fast. The first sample to reach the core
+is therefore one taken at most 20 sample edges after the first edge that sees
+``i_sample_rst_n`` high. A reset seen low on n sample edges loses at most
+n + 21 samples. Words that were already in the FIFO are popped before the core
+side clears its pointer as long as the core clock runs, and are lost too if
+it stops meanwhile.
+
+The cases below follow from these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Sample reset asserted before the FIFO handshake of a core reset has closed
+     - It is part of that core reset. ``SAMPLE_RESTART`` stays clear, no
+       capture is aborted and ``TIMEBASE`` is left as it is. The first sample
+       after both has SC 0 and was taken after the sample reset. The handshake
+       closes a few core cycles before that first sample arrives, and a sample
+       reset asserted in between is an ordinary restart.
+   * - Capture waiting for its aligned start
+     - In progress. It is aborted with ``ACQ_ABORT_RESTART``.
+   * - Search taking a capture of its own (for its dwell, a later segment, a
+       verification test or a re-dwell)
+     - The capture is in progress, and the search ends with one
+       ``ACQ_ABORT_RESTART`` record. A capture is in progress from the cycle
+       its job starts it until its done.
+   * - Search reading a snapshot taken before the restart
+     - Runs on unchanged, because the snapshot holds contiguous samples. Its
+       record is the one it would have had without the reset.
+   * - Jobs waiting in the queue
+     - Not affected. They run later on the samples after the restart.
+   * - Tracking channels, measurement epochs and PPS
+     - Run on unchanged, with no status and no disable. SC counts only the
+       samples that arrive, so a replica falls behind its signal by the time
+       the lost samples span (24 samples are 0.6 L1 chip or 6 L5 chips). The
+       loops pull it back or lose lock, and a hand-off start predicted from a
+       snapshot taken before the restart is off by the same amount. The host
+       decides from ``SAMPLE_RESTART`` whether to restart them.
 
 Register map
 ------------
