@@ -58,7 +58,7 @@
   //   RECS name count             records of a ring collected so far, decimal
   //   WAITRECS name count cycles  wait until a ring holds this many records, failing after cycles, decimal
   //   TRACE on                    traces of the nets between units, 1 all, 2 acquisition only,
-  //                               3 tracking only, 0 off
+  //                               3 tracking only, 4 both, 5 tracking without pairs, 0 off
   //   STUCK band mask value       force ADC bits {i, q} of band 0 or 1
   //   HOLDCORE samples            stop the core clock for this many sample cycles, decimal
   //   WAITF entry cycles          wait until SC reaches the pop of this sample file entry, decimal

@@ -202,6 +202,7 @@ module gnl_tb_top #(
   bit trace = 0;
   bit trace_path = 0;
   bit trace_track = 0;
+  bit trace_pairs = 0;
   int trk_fd = 0;
   int fe_fd = 0;
   int imit_fd = 0;
@@ -213,16 +214,19 @@ module gnl_tb_top #(
   int mark_fd = 0;
   int snap_fd = 0;
 
-  // Mode 1 traces everything, 2 the acquisition nets, 3 the tracking nets
-  // and 4 both of those
+  // Mode 1 traces everything, 2 the acquisition nets, 3 the tracking nets,
+  // 4 both of those and 5 the tracking nets without the pairs
   function automatic void open_traces(int mode = 1);
-    trace       = mode != 3;
+    trace       = mode != 3 && mode != 5;
     trace_path  = mode == 1;
     trace_track = mode >= 3;
+    trace_pairs = mode != 5;
     if (trace_track) begin
-      trk_fd     = $fopen("trace_track.txt", "w");
-      l1_pair_fd = $fopen("trace_l1_pairs.txt", "w");
-      l5_pair_fd = $fopen("trace_l5_pairs.txt", "w");
+      trk_fd = $fopen("trace_track.txt", "w");
+      if (trace_pairs) begin
+        l1_pair_fd = $fopen("trace_l1_pairs.txt", "w");
+        l5_pair_fd = $fopen("trace_l5_pairs.txt", "w");
+      end
     end
     if (!trace) return;
     if (trace_track) begin
@@ -243,9 +247,12 @@ module gnl_tb_top #(
   function automatic void close_traces();
     if (trace_track) begin
       trace_track = 0;
+      $fwrite(trk_fd, "E %0d %0d\n", u_dut.sc, core_cycles);
       $fclose(trk_fd);
-      $fclose(l1_pair_fd);
-      $fclose(l5_pair_fd);
+      if (trace_pairs) begin
+        $fclose(l1_pair_fd);
+        $fclose(l5_pair_fd);
+      end
       if (trace) begin
         trace = 0;
         $fclose(acq_fd);
@@ -374,8 +381,8 @@ module gnl_tb_top #(
                 start.nco.carr_rate, start.nco.code_rate, start.nco.carr_phase, start.nco.code_frac, start.start_sc,
                 start.refused, u_dut.sc, core_cycles);
       end
-      if (u_dut.l1_pair_valid) $fwrite(l1_pair_fd, "%0d %h\n", u_dut.l1_pair_sc, u_dut.l1_pair);
-      if (u_dut.l5_pair_valid) $fwrite(l5_pair_fd, "%0d %h\n", u_dut.l5_pair_sc, u_dut.l5_pair);
+      if (trace_pairs && u_dut.l1_pair_valid) $fwrite(l1_pair_fd, "%0d %h\n", u_dut.l1_pair_sc, u_dut.l1_pair);
+      if (trace_pairs && u_dut.l5_pair_valid) $fwrite(l5_pair_fd, "%0d %h\n", u_dut.l5_pair_sc, u_dut.l5_pair);
       if (u_dut.dump_valid && u_dut.dump_ready) begin
         $fwrite(trk_fd, "D %0d %0d %0d %0d %0d %0d %0d", dump.ch, dump.gen, dump.band, dump.partial, dump.sc,
                 dump.ms_count, dump.carr_phase);
@@ -432,6 +439,7 @@ module gnl_tb_top #(
   // sample count at the pop, and each reset of either domain
   int pop_fd = 0;
   bit pop_core_reset = 0;
+  bit resume_pending = 0;
 
   always @(posedge core_clk) begin
     iq_t fe_l1;
@@ -443,6 +451,10 @@ module gnl_tb_top #(
     if (pop_fd != 0 && core_rst_n && u_dut.fe_valid === 1'b1) begin
       $fwrite(pop_fd, "P %0d %0d %0d %0d %0d %0d %0d\n", u_dut.sc, int'(fe_l1.i), int'(fe_l1.q), int'(fe_l5.i),
               int'(fe_l5.q), u_dut.fe_tmark, u_adc.index);
+    end
+    if (core_rst_n && u_dut.fe_valid === 1'b1 && resume_pending) begin
+      if (trace) $fwrite(acq_fd, "resume %0d %0d\n", core_cycles, u_dut.sc);
+      resume_pending = 0;
     end
   end
 
@@ -475,9 +487,17 @@ module gnl_tb_top #(
     core_rst_n <= 1'b1;
   endtask
 
+  // The acquisition trace gets the core cycle of each sample reset and of the
+  // first pop after it
+  function automatic void note_sample_reset();
+    if (trace) $fwrite(acq_fd, "sample_reset %0d\n", core_cycles);
+    resume_pending = 1;
+  endfunction
+
   task automatic reset_sample(int unsigned hold);
     @(posedge sample_clk);
     sample_rst_n <= 1'b0;
+    note_sample_reset();
     repeat (hold) @(posedge sample_clk);
     sample_rst_n <= 1'b1;
   endtask
@@ -490,6 +510,7 @@ module gnl_tb_top #(
     core_clk_hold = 1;
     repeat (pre) @(posedge sample_clk);
     sample_rst_n <= 1'b0;
+    note_sample_reset();
     #1;
     if (pop_fd != 0) $fwrite(pop_fd, "SA %0d\n", u_adc.index);
     repeat (hold) @(posedge sample_clk);

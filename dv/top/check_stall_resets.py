@@ -18,6 +18,23 @@ from check_acq import decode_result, expected_record  # noqa: E402
 from check_track import DUMP_FIELDS, UPDATE_FIELDS, compare_list, compare_pairs, read_trace  # noqa: E402
 
 SHOWN = 6
+
+# Clock periods of the testbench, to estimate SC between two traced pops
+CORE_PS = 2036
+SAMPLE_SKEW_PS = 7
+
+# A capture started this few core cycles before the first pop after a reset
+# may start after the restart pulse, which the trace does not show
+RESUME_SLACK = 16
+
+# Captures hit within this many samples of their aligned start are not
+# counted as waiting or writing
+ALIGN_MARGIN = 200
+
+# The interface bound on the samples taken after the release of a sample
+# reset, before the first one that reaches the core, plus one for the ADC
+# model, which logs a sample one edge before it drives it
+LOSS_AFTER_RELEASE = 20 + 1
 MATCH_RUN = 8
 ZERO_WORDS = 2
 SEARCH_FIELDS = ("crossings", "saturated", "tests_run", "tests_passed", "peaks_verified", "floor", "threshold")
@@ -130,7 +147,8 @@ def check_epoch(epoch, log_codes, shift, problems, label):
                 problems.append(f"{label}: first sample at SC {sc[n]} {row.tolist()} is not an ADC sample taken "
                                 f"from index {low} on")
                 return codes, gaps
-            gaps.append(dict(sc=int(sc[n]), index=j, lost=None))
+            released = since_reset[1] if since_reset else None
+            gaps.append(dict(sc=int(sc[n]), index=j, lost=None, after=None if released is None else j - released))
             expect = j + 1
             since_reset = None
             continue
@@ -153,7 +171,8 @@ def check_epoch(epoch, log_codes, shift, problems, label):
             low = max(expect, (released or 1) - 1)
             j = find_run(log_codes, low, driven[n], run_at(n))
             if j is not None:
-                gaps.append(dict(sc=int(sc[n]), index=j, lost=j - expect))
+                gaps.append(dict(sc=int(sc[n]), index=j, lost=j - expect,
+                                 after=None if released is None else j - released))
                 expect = j + 1
                 since_reset = None
                 continue
@@ -208,6 +227,144 @@ def check_traffic(records, config, problems):
     if aborts > applied:
         problems.append(f"{aborts} ACQ_ABORT_RESTART records for {applied} sample resets")
     return [f"{s:#04x}" for s in statuses]
+
+
+def acq_events():
+    """Job, capture and result events of the acquisition trace, with the sample
+    resets and the first pop after each, in trace order."""
+    events = []
+    if not pathlib.Path("trace_acq.txt").exists():
+        return events
+    for line in pathlib.Path("trace_acq.txt").read_text().splitlines():
+        word = line.split()
+        if word[0] in ("cap_start", "sample_reset"):
+            events.append((word[0], int(word[1])))
+        elif word[0] in ("cap_done", "cap_abort"):
+            events.append((word[0], int(word[2]), int(word[1])))
+        elif word[0] == "resume":
+            events.append((word[0], int(word[1]), int(word[2])))
+        elif word[0] == "job":
+            events.append(("job", None))
+        elif word[0] == "res":
+            events.append(("res", decode_result(word[1])))
+    return events
+
+
+def check_restart_rules(config, problems):
+    """Every capture in progress at a sample restart ends in an abort and its
+    job in one ACQ_ABORT_RESTART record, every other capture completes, and a
+    search takes a capture of its own exactly when no valid snapshot is held."""
+    events = acq_events()
+
+    # Words still in the FIFO can be popped between the resets of one burst,
+    # so a burst ends at the first pop after its last reset
+    sizes = [sum(1 for step in r["burst"] if step["domain"] == "sample") for r in config["resets"]]
+    bursts = []
+    left = 0
+    for event in events:
+        if event[0] == "sample_reset":
+            if left == 0:
+                if len(bursts) == len(sizes):
+                    problems.append("more sample resets in the acquisition trace than applied")
+                    break
+                bursts.append(dict(first=event[1]))
+                left = sizes[len(bursts) - 1]
+            left -= 1
+        elif event[0] == "resume" and left == 0 and bursts and "resume" not in bursts[-1]:
+            bursts[-1].update(resume=event[1], resume_sc=event[2])
+    if len(bursts) != len(sizes) or any("resume" not in b for b in bursts):
+        problems.append(f"{len(bursts)} reset bursts in the acquisition trace, {len(sizes)} applied, or one has no "
+                        f"pop after it")
+        return dict(waiting=0, writing=0, own=0)
+
+    def burst_during(start, end):
+        return next((b for b in bursts if start < b["resume"] and end >= b["first"]), None)
+
+    def sc_at(cycle):
+        """SC reached at a core cycle, from the last pop after a reset before it."""
+        known = [b for b in bursts if b["resume"] <= cycle]
+        if not known:
+            return None
+        b = known[-1]
+        return b["resume_sc"] + (cycle - b["resume"]) * CORE_PS // (config["div"] * CORE_PS + SAMPLE_SKEW_PS)
+
+    reached = dict(waiting=0, writing=0, own=0)
+    valid = False
+    job = None
+    capture = None
+    jobs = []
+    for event in events:
+        kind = event[0]
+        if kind == "job":
+            job = dict(captures=[], valid_at_start=valid)
+        elif kind == "cap_start":
+            capture = dict(start=event[1])
+            valid = False
+        elif kind in ("cap_done", "cap_abort") and capture is not None:
+            capture.update(end=event[1], done=kind == "cap_done", sc=event[2])
+            valid = capture["done"]
+            if job is not None:
+                job["captures"].append(capture)
+            capture = None
+        elif kind == "res" and job is not None:
+            job["result"] = event[1]
+            jobs.append(job)
+            job = None
+
+    # The last burst comes while the final search reads its snapshot, which it
+    # must go on reading
+    final = [job for job in jobs if job["result"]["tag"] == config["search"]["tag"]]
+    if len(final) == 2 and final[1]["captures"]:
+        problems.append("the final search took a capture of its own after the restart during its passes")
+
+    kinds = config["traffic_kinds"]
+    traffic = [job for job in jobs if job["result"]["tag"] == config["traffic_tag"]]
+    if len(traffic) != len(kinds):
+        problems.append(f"{len(traffic)} traffic jobs traced, {len(kinds)} submitted")
+    for k, (job, kind) in enumerate(zip(traffic, kinds)):
+        result = job["result"]
+        label = f"traffic job {k}, {kind} ({result['status_name']})"
+        if kind == "capture":
+            if len(job["captures"]) != 1:
+                problems.append(f"{label}: {len(job['captures'])} captures, expected one")
+            elif job["captures"][0]["done"] and (result["status_name"] != "CAPTURED"
+                                                 or result["capture_sc"] != job["captures"][0]["sc"]):
+                problems.append(f"{label}: capture done at SC {job['captures'][0]['sc']}, record capture_sc "
+                                f"{result['capture_sc']}")
+        aborted = False
+        for capture in job["captures"]:
+            burst = burst_during(capture["start"], capture["end"])
+            if burst is None:
+                if not capture["done"]:
+                    problems.append(f"{label}: capture from cycle {capture['start']} aborted at {capture['end']} "
+                                    f"with no sample reset during it")
+                continue
+            complete = capture["done"] and capture["sc"] + path.SNAP_SAMPLES * 20 <= burst["resume_sc"]
+            if complete:
+                continue
+            if capture["done"]:
+                problems.append(f"{label}: capture from SC {capture['sc']} completed at cycle {capture['end']} "
+                                f"across the sample restart before SC {burst['resume_sc']}")
+                continue
+            if capture["start"] >= burst["resume"] - RESUME_SLACK:
+                continue
+            aborted = True
+            aligned = sc_at(capture["start"])
+            if aligned is not None:
+                aligned = -(-aligned // path.CAPTURE_ALIGN) * path.CAPTURE_ALIGN
+                reset_sc = sc_at(burst["first"])
+                reached["waiting" if reset_sc < aligned - ALIGN_MARGIN else "writing"] += 1
+            if kinds[k] == "search":
+                reached["own"] += 1
+        if aborted and result["status_name"] != "ABORT_RESTART":
+            problems.append(f"{label}: a capture of the job was aborted by a sample restart, expected "
+                            f"ACQ_ABORT_RESTART")
+        if not aborted and result["status_name"] == "ABORT_RESTART":
+            problems.append(f"{label}: ACQ_ABORT_RESTART without a capture in progress at a sample restart")
+        if kind == "search" and bool(job["captures"]) == job["valid_at_start"]:
+            problems.append(f"{label}: {len(job['captures'])} captures taken with the snapshot "
+                            f"{'valid' if job['valid_at_start'] else 'invalid'} at its start")
+    return reached
 
 
 def check_acquisition(expected, config, problems):
@@ -377,16 +534,34 @@ def main():
         problems.append(f"{resets_seen} sample resets logged between pops, {applied} applied")
     codes = None
     lost = []
+    afters = []
     for k, epoch in enumerate(epochs):
         codes, gaps = check_epoch(epoch, log_codes, config["dc_shift"], problems, f"epoch {k}")
         lost += [g["lost"] for g in gaps if g["lost"] is not None]
+        afters += [g["after"] for g in gaps if g.get("after") is not None]
     if codes is None or len(codes) == 0:
         print("MISMATCH no samples popped after the last core reset")
         return 1
 
+    for after in afters:
+        if after > LOSS_AFTER_RELEASE:
+            problems.append(f"the first sample after a sample reset was taken {after} ADC samples after its release, "
+                            f"the bound is {LOSS_AFTER_RELEASE}")
+
     # Traffic records
     traffic = ring_records("ACQ")[:config["traffic_jobs"]] if config["kind"] == "sample" else ring_records("PRE")
     statuses = check_traffic(traffic, config, problems)
+    reached = ""
+    if config["kind"] == "sample":
+        cases = check_restart_rules(config, problems)
+        for name, text in (("waiting", "a capture waiting for its aligned start"),
+                           ("writing", "a capture writing the snapshot"),
+                           ("own", "a search's own capture")):
+            if not cases[name]:
+                problems.append(f"no sample restart hit {text}, the stimulus missed its case")
+        reached = f", restarts hit {cases}"
+    elif statuses:
+        problems.append(f"traffic records {statuses} after core resets, expected none")
 
     # The last epoch through the sample path, acquisition and tracking models
     rq = {name: dict(freeze=1, manual=value) for name, value in track.RQ_MANUAL.items()}
@@ -398,7 +573,8 @@ def main():
     for line in problems:
         print("MISMATCH", line)
     print(f"stalled resets ({config['kind']}): {len(epochs)} epochs, samples lost at each restart {lost}, traffic "
-          f"records {statuses}, {acquisition}, {tracking}, {len(problems)} problems")
+          f"records {statuses}{reached}, first kept sample after each release {afters}, {acquisition}, "
+          f"{tracking}, {len(problems)} problems")
     return 1 if problems else 0
 
 

@@ -192,9 +192,14 @@ def main():
     traffic()
     script.op("SAMPLES samples.txt")
     traffic_jobs = 2
+    traffic_kinds = ["capture", "search"]
     resets = []
     for k in range(args.resets):
         low, high = (ms_cycles // 10, ms_cycles // 4) if args.kind == "mixed" else (3 * ms_cycles // 2, 3 * ms_cycles)
+        if args.kind == "sample" and k == 2:
+            # Soon after the previous restart, so the capture started after it
+            # is most likely still waiting for its aligned start
+            low, high = ms_cycles // 20, ms_cycles // 5
         wait = int(rng.integers(low, high))
         script.op(f"WAIT {wait}")
         if args.kind == "sample":
@@ -207,11 +212,15 @@ def main():
             if k < args.resets - 1:
                 submit("capture")
                 traffic_jobs += 1
+                traffic_kinds.append("capture")
         elif args.kind == "mixed":
-            # Whether the last sample reset counts as a restart depends on how
-            # far the core reset's handshake got, so only the loss flag is read
+            # The second sample reset lands while the core reset's handshake
+            # is open, so it is part of that core reset: no restart, and the
+            # time base stays as the core reset left it
             script.op("WAIT 600")
-            script.read("STATUS", 0, ST_SAMPLES_LOST)
+            script.read("STATUS", 0, ST_SAMPLE_RESTART | ST_SAMPLES_LOST)
+            script.read("TIMEBASE", 0, 1)
+            script.op("IRQ 0")
             if k < args.resets - 1:
                 rings(PRE_BASE, PRE_LOG2, False)
                 traffic()
@@ -275,7 +284,7 @@ def main():
         script.read(f"CH_STATE_{channel['ch']}", 0x2, 0x3)
 
     config = dict(kind=args.kind, params=params, seed=args.seed, div=args.div, resets=resets,
-                  traffic_jobs=traffic_jobs, traffic_tag=TRAFFIC_TAG, search=final, code=code, signal=SIGNAL,
+                  traffic_jobs=traffic_jobs, traffic_kinds=traffic_kinds, traffic_tag=TRAFFIC_TAG, search=final, code=code, signal=SIGNAL,
                   channels=channels if args.kind == "sample" else channels[1:], dc_shift=dc_shift)
     pathlib.Path("stall_config.json").write_text(json.dumps(config, indent=1, default=int) + "\n")
     pathlib.Path("host.txt").write_text("\n".join(script.ops) + "\n")
