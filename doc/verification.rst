@@ -53,7 +53,10 @@ Traces              The nets between units that the checkers read: front-end sam
                     acquisition nets, which keeps the 20 ms captures fast. ``TRACE 3`` writes the
                     tracking nets: pairs, every ``trk_cmt_t`` gnl_trk takes, every dump gnl_loop
                     takes, every ``nco_upd_t`` it hands back, hand-offs and start requests.
-                    ``TRACE 4`` writes the acquisition and tracking nets together.
+                    ``TRACE 4`` writes the acquisition and tracking nets together, and ``TRACE 5`` the
+                    tracking nets without the pairs, which keeps runs of a second small. The
+                    acquisition trace also carries the core cycle of every sample reset and of the
+                    first pop after it.
 File start          The SC of the first sample file entry, found as the first non-zero pop after
                     the file opens and written to ``file_sc.txt``.
 ==================  ===============================================================================
@@ -206,13 +209,19 @@ top_reset_stall_sample   Five bursts of two or three sample resets a few core cy
                          burst while the final search reads the snapshot. The core clock stops from up to
                          three sample edges before each reset until two to six edges after it. Every pop
                          must be the next ADC sample, or after a reset a later one taken after the
-                         release, so a missed FIFO reset shows as a repeated or unknown sample. After each
-                         burst SAMPLE_RESTART and its interrupt are set, SAMPLES_LOST is clear and
-                         TIMEBASE.VALID is cleared. Every traffic job ends in one record, and an
-                         ACQ_ABORT_RESTART record carries zero results. The final capture and full-range
-                         search, every pair, the dumps and updates of channel 0 (across the resets) and
-                         channel 1, and every record must equal the chained models fed with the popped
-                         samples.
+                         release, so a missed FIFO reset shows as a repeated or unknown sample. The first
+                         sample after each burst must have been taken at most 20 samples after the release
+                         (one more for the ADC log). After each burst SAMPLE_RESTART and its interrupt are
+                         set, SAMPLES_LOST is clear and TIMEBASE.VALID is cleared. The third burst follows
+                         the second by 0.05 to 0.2 ms, so it finds a capture still waiting for its aligned
+                         start. Every capture in progress at a restart, waiting or writing, must end in an
+                         abort and its job in one ACQ_ABORT_RESTART record with zero results, every other
+                         capture must complete with its capture SC, and the search must take a capture of
+                         its own exactly when no valid snapshot is held. The checker fails if no restart
+                         hits a waiting capture, a writing capture or the search's own capture. The final
+                         capture and full-range search, every pair, the dumps and updates of channel 0
+                         (across the resets) and channel 1, and every record must equal the chained models
+                         fed with the popped samples.
 top_reset_stall_core     The same traffic with bursts of core resets while the sample clock is stopped
                          around them. The first access after each burst lands in the first core cycle with
                          the sample clock still stopped, registers read their reset values, the first
@@ -224,9 +233,11 @@ top_reset_stall_mixed    Forty bursts, each a stalled sample reset, then a core 
                          the FIFO handshake), then a second sample reset three to five edges into a core
                          clock stop that starts up to two cycles after the core reset. This is the order
                          in which a stale acknowledge could close a write reset the read side never saw.
-                         The pops, SAMPLES_LOST and the final acquisition and tracking are checked as in
-                         top_reset_stall_core. SAMPLE_RESTART is not checked after these bursts (see Open
-                         cases).
+                         The second sample reset is part of the core reset, so after every burst
+                         SAMPLE_RESTART, SAMPLES_LOST, TIMEBASE.VALID and the interrupt must be clear and no
+                         acquisition record may appear. The pops, the bound on the samples lost after the
+                         release and the final acquisition and tracking are checked as in
+                         top_reset_stall_core and top_reset_stall_sample.
 top_sample_path          About 21,800 samples of noise with a DC offset and a strong C/A signal on L1 and
                          noise on L5. Every front-end output, every gnl_imit output (with its blank flag)
                          and every L1 and L5 pair is compared with the model bit for bit, together with
@@ -303,6 +314,21 @@ top_acq_cap_timeout      Built with CORE_MS_CYCLES = 122,760, so that a core mil
                          clock then runs again. The abandoned capture's late done must come before the
                          search's own capture starts, and the search must end on its own snapshot with the
                          model's result, with no third record.
+top_track_seed           C/A PRN 3 at 45 dB-Hz and 1,250 Hz with a bit edge on every 20th code epoch, and
+                         the same satellite's L5 pilot with NH20, its code 2,345.678 L5 chips ahead of ten
+                         times the L1 phase. The L1 channel starts at the true phase on its reset gains. A
+                         seed before bit sync must be refused with BIT_SYNC alone. Once CH_STAT_FLAGS shows
+                         bit sync the host seeds the L5 channel, whose shadow holds 15 Hz PLL and 1 Hz DLL
+                         gains, and tracking runs 80 ms more. The start request must be the loop model's
+                         seed from one of the last L1 states before it, the start must lie within 0.02 L5
+                         chip of ten times the L1 replica's error and within 0.5 chip of the signal, the
+                         seeded NH chip must be that of the first full dump's code period, and both
+                         channels' dumps and updates must equal the chained models bit for bit, locked and
+                         with bit sync at the end. About 0.8 s of samples at SAMPLE_DIV = 3, on the
+                         default testbench build.
+top_track_seed_defaults  The same with no gain ever written. Both channels must read the reset loop
+                         words of their band (``CH_LOOP_*_RESET`` and ``CH_LOOP_*_RESET_L5`` in the register
+                         package) and track on them.
 top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
                          NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
                          channel tracking. Passes, beats and result against the acquisition model, the
@@ -583,24 +609,12 @@ each with its reason there and a line in the README's known issues:
 agrees), and the proof task ``fifo_order_prove`` (the FIFO's induction does
 not close, see ``doc/formal.rst``).
 
-The stalled-reset tests check only what the interface specification states
-about a reset of one domain. It leaves these cases open, so the tests accept
-either outcome or assume the one given here:
-
-* A sample reset that arrives while the FIFO handshake of a core reset is still
-  open may or may not count as a sample restart (``SAMPLE_RESTART``,
-  ``TIMEBASE.VALID`` and the capture abort). ``top_reset_stall_mixed`` does not
-  check them.
-* No bound is given on the samples a restart loses. The tests check only that
-  the stream resumes with a sample taken after the release, and the checker
-  prints each gap in its summary line.
-* A capture waiting for its aligned start, and a search taking its own capture,
-  are not said to be in progress or not. Traffic jobs may end as
-  ``ACQ_CAPTURED``, ``ACQ_ABORT_RESTART``, ``ACQ_VERIFIED`` or ``ACQ_NOT_FOUND``,
-  one record each.
-* A search reading the snapshot and a tracking channel are assumed to run on
-  through a sample restart unchanged. The search must equal the model from its
-  snapshot, and the channel the model fed with the popped samples, gap and all.
+The reset tests check what the interface specification states for a reset
+of one domain, including a sample reset that meets a core reset's FIFO
+handshake, the bound on the samples a restart loses, and which captures a
+restart aborts. A capture started in the last 16 core cycles before the first
+pop after a reset may start after the restart pulse, which the trace does not
+show, so ``top_reset_stall_sample`` accepts either outcome for such a capture.
 
 Level loops that run (rather than frozen steps) are checked only in the decimator's
 unit tests, because the moment a released loop starts is not visible at the

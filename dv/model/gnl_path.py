@@ -25,6 +25,9 @@ def sat(value, low, high):
 
 def dc_removal(codes, shift):
     """DC-removed samples of one component, codes -8..7, 4 fractional bits out."""
+    if not shift:
+        # The loop is off and its estimate stays at zero
+        return 16 * np.asarray(codes, dtype=np.int64)
     acc = 0
     out = np.empty(len(codes), dtype=np.int64)
     for n, code in enumerate(codes):
@@ -230,7 +233,20 @@ class Requantizer:
         return (ci << 4) | (cq << 1) | blank
 
     def run(self, si, sq, sb):
+        if self.freeze:
+            self.acc = self.manual << 16
+            level = self.manual
+            return (self.codes(si, level) << 4) | (self.codes(sq, level) << 1) | np.asarray(sb, dtype=np.int64)
         return np.array([self.step(int(a), int(b), int(c)) for a, b, c in zip(si, sq, sb)], dtype=np.int64)
+
+    @staticmethod
+    def codes(s, step):
+        """code() over an array."""
+        s = np.asarray(s, dtype=np.int64)
+        sign = (s < 0).astype(np.int64)
+        size = np.where(sign == 1, -s - 1, s)
+        mag = (size >= step).astype(np.int64) + (size >= 2 * step) + (size >= 3 * step)
+        return (sign << 2) | mag
 
     @property
     def level(self):

@@ -125,6 +125,28 @@ def by_label(registers):
     return {label(r): r for r in registers}
 
 
+PACKAGE = ROOT / "rtl" / "pkg" / "gnl_reg_pkg.sv"
+
+
+def package_constant(name, path=PACKAGE):
+    """A 32-bit localparam of the register package."""
+    match = re.search(rf"localparam\s+logic\s*\[31:0\]\s*{name}\s*=\s*32'h([0-9A-Fa-f_]+)\s*;",
+                      pathlib.Path(path).read_text())
+    if match is None:
+        raise KeyError(f"{name} is not in {path}")
+    return int(match.group(1).replace("_", ""), 16)
+
+
+def reset_loop(band):
+    """Reset words and loop configuration of a channel of the band (0 L1, 1 L5)."""
+    suffix = "_L5" if band else ""
+    words = {name: package_constant(f"{name}_RESET{suffix}") for name in ("CH_LOOP_PLL", "CH_LOOP_FD", "CH_LOOP_CTRL")}
+    pll, fd, ctrl = words["CH_LOOP_PLL"], words["CH_LOOP_FD"], words["CH_LOOP_CTRL"]
+    cfg = dict(pll_k1=pll & 0xFFFF, pll_k2=pll >> 16, fll_k1=fd & 0xFFFF, dll_k1=fd >> 16,
+               lock_thresh=ctrl & 0xFFFF, alpha_log2=(ctrl >> 16) & 0xF, fll_en=(ctrl >> 20) & 1)
+    return words, cfg
+
+
 if __name__ == "__main__":
     params = dict(NUM_LANES=8, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=1, EN_MPMON=1, CODE_CHIPS=1023, JOB_DEPTH=8)
     for reg in register_map(params):
