@@ -319,16 +319,17 @@ top_track_seed           C/A PRN 3 at 45 dB-Hz and 1,250 Hz with a bit edge on e
                          times the L1 phase. The L1 channel starts at the true phase on its reset gains. A
                          seed before bit sync must be refused with BIT_SYNC alone. Once CH_STAT_FLAGS shows
                          bit sync the host seeds the L5 channel, whose shadow holds 15 Hz PLL and 1 Hz DLL
-                         gains, and tracking runs 80 ms more. The start request must be the loop model's
+                         gains, and tracking runs 160 ms more, because the model's lock detector sets only
+                         after about 134 ms at these gains. The start request must be the loop model's
                          seed from one of the last L1 states before it, the start must lie within 0.02 L5
                          chip of ten times the L1 replica's error and within 0.5 chip of the signal, the
                          seeded NH chip must be that of the first full dump's code period, and both
                          channels' dumps and updates must equal the chained models bit for bit, locked and
-                         with bit sync at the end. About 0.8 s of samples at SAMPLE_DIV = 3, on the
+                         with bit sync at the end. About 0.9 s of samples at SAMPLE_DIV = 3, on the
                          default testbench build.
-top_track_seed_defaults  The same with no gain ever written. Both channels must read the reset loop
-                         words of their band (``CH_LOOP_*_RESET`` and ``CH_LOOP_*_RESET_L5`` in the register
-                         package) and track on them.
+top_track_seed_defaults  The same with no gain ever written and 80 ms of L5 tracking. Both channels must
+                         read the reset loop words of their band (``CH_LOOP_*_RESET`` and
+                         ``CH_LOOP_*_RESET_L5`` in the register package) and track on them.
 top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
                          NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
                          channel tracking. Passes, beats and result against the acquisition model, the
@@ -349,6 +350,18 @@ top_full_spread          As top_full_load, with the host starts spread evenly ov
                          epochs are spread as satellites' code phases would spread them.
 top_full_spread_l1only   The same on the L1-only build.
 =======================  =====================================================================================
+
+Bit sync needs 32 bit edges after lock, so the two seeding tests simulate
+about 0.8 s of samples each, some 100 million core cycles. On the loaded
+8-core machine ``top_track_seed_defaults`` took 3,010 CPU seconds and passed,
+with all 779 L1 and 76 L5 dumps and updates equal to the model, the seeded
+start 0.022 L5 chip from the signal (ten times the L1 replica's 0.0022 chip)
+and the seeded NH chip right. ``top_track_seed`` took 2,875 CPU seconds with
+80 ms of L5 tracking. Its 779 L1 and 76 L5 dumps and updates equalled the
+model, with the start 0.056 L5 chip off (L1 replica 0.0056 chip), but the
+L5 channel was not yet locked at the end, in the design and in the model
+alike. It now tracks for 160 ms, and that version has not been run
+(``dv/known_failures.txt``).
 
 The acquisition tests place the signal through the code phase at file sample
 0. The file reaches the core about 100 samples after SC 0, so the code phase
@@ -606,8 +619,10 @@ Open cases
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
 each with its reason there and a line in the README's known issues:
 ``loop_fll_pullin`` and ``track_dll_pullin`` (the loop design, the model
-agrees), and the proof task ``fifo_order_prove`` (the FIFO's induction does
-not close, see ``doc/formal.rst``).
+agrees), the proof task ``fifo_order_prove`` (the FIFO's induction does
+not close, see ``doc/formal.rst``), and ``top_track_seed``, whose tracking
+span after the seed was too short for the lock detector and whose longer
+version has not been run.
 
 The reset tests check what the interface specification states for a reset
 of one domain, including a sample reset that meets a core reset's FIFO

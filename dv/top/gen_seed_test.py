@@ -125,7 +125,6 @@ def main():
     # chip k falls on the L5 period that belongs to millisecond k of a bit.
     bias = int(round(BIAS_CHIPS * 2 ** 16))
     l5 = l5_channel(l5_ch, args.cn0, L1_SIGNAL["doppler"] * 115 / 154, 10 * L1_SIGNAL["code"] + bias / 2 ** 16, rng)
-    l5["start"] = "seeded"
 
     # Loop configuration: the reset values unless the test writes L5 gains
     reset_words = {}
