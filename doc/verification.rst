@@ -363,6 +363,13 @@ L5 channel was not yet locked at the end, in the design and in the model
 alike. It now tracks for 160 ms, and that version has not been run
 (``dv/known_failures.txt``).
 
+In the last runs of the reset tests the first sample kept after a sample reset
+was taken 12 to 16 samples after the release in ``top_reset_stall_sample``
+(six bursts, one of which found a capture waiting for its aligned start and
+one the search's own capture) and 11 to 18 in ``top_reset_stall_mixed``,
+against the bound of 20. They took 305, 206 and 166 CPU seconds for the
+sample, core and mixed tests.
+
 The acquisition tests place the signal through the code phase at file sample
 0. The file reaches the core about 100 samples after SC 0, so the code phase
 seen by a capture at SC 40,920 is about 2.5 chips less. The checker recomputes
