@@ -139,9 +139,8 @@ Results
      - At 45 dB-Hz, channels started 0.3 chip ahead and 0.3 chip behind
        end within 25% of a first-order loop at the programmed 1.006 Hz
        after 100 ms (0.202 chip over the last five epochs)
-     - +0.151 and -0.143 chip, 25% and 29% short of the first-order loop
-       (release 1.0 RTL, not run again)
-     - +0.149 and -0.149 chip (floating point, 200 runs each)
+     - +0.151 and -0.144 chip, 25% and 29% short of the first-order loop
+     - +0.148 and -0.149 chip (floating point, 200 runs each)
      - fail
 
 The RTL tracks without a slip, and its code error is 11% above the
