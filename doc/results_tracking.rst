@@ -318,8 +318,8 @@ single stream as the test's own simulation and only analyses it afterwards.
 An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
 time, so each of the two target tests takes a little over 3 minutes on two
 free cores. On the shared 8-core machine under a load of about 15 the last
-runs of track_30dbhz and track_30dbhz_fll took 6.8 and 9.7 minutes of wall
-time (389 and 413 CPU seconds), and the pull-in test half a minute.
+runs of track_30dbhz and track_30dbhz_fll took 6.8 and 7.0 minutes of wall
+time (389 and 350 CPU seconds), and the pull-in test half a minute.
 
 .. code-block:: text
 
