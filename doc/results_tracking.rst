@@ -139,9 +139,8 @@ Results
      - At 45 dB-Hz, channels started 0.3 chip ahead and 0.3 chip behind
        end within 25% of a first-order loop at the programmed 1.006 Hz
        after 100 ms (0.202 chip over the last five epochs)
-     - +0.151 and -0.143 chip, 25% and 29% short of the first-order loop
-       (release 1.0 RTL, not run again)
-     - +0.149 and -0.149 chip (floating point, 200 runs each)
+     - +0.151 and -0.144 chip, 25% and 29% short of the first-order loop
+     - +0.148 and -0.149 chip (floating point, 200 runs each)
      - fail
 
 The RTL tracks without a slip, and its code error is 11% above the
@@ -319,8 +318,8 @@ single stream as the test's own simulation and only analyses it afterwards.
 An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
 time, so each of the two target tests takes a little over 3 minutes on two
 free cores. On the shared 8-core machine under a load of about 15 the last
-runs of track_30dbhz and track_30dbhz_fll took 6.8 and 9.7 minutes of wall
-time (389 and 413 CPU seconds), and the pull-in test half a minute.
+runs of track_30dbhz and track_30dbhz_fll took 6.8 and 7.0 minutes of wall
+time (389 and 350 CPU seconds), and the pull-in test half a minute.
 
 .. code-block:: text
 
