@@ -119,6 +119,46 @@ The run gave 2,898 crossings in 261,888 cells, a rate of 0.01107 against
 queue is full, which a search at NC = 1 reaches, so the run now completes
 with every assertion on.
 
+False verification
+~~~~~~~~~~~~~~~~~~
+
+A peak that is only noise passes two of three 3 ms tests at alpha = 2.5 with
+the probability P_FV = 1.21e-3 of the detection specification (section False
+verification), about once in 823 peaks. Checking a rate that small takes
+millions of test cells, so ``stats_acq_false_verify`` runs on the bit-exact
+acquisition model instead of the harness. The model forms the partials, the
+fixed-point FFT, the floor through the reciprocal table and R exactly as the
+RTL does, and ``acqh_l8_exact`` and the top-level acquisition tests compare
+it with the RTL bit for bit, so its test outcomes are those of the RTL.
+
+The test draws 32 noise-only 3-bit snapshots as the detection trials draw
+theirs and runs every test pass that a verification could run on
+milliseconds 10 to 18, which is 16 windows of 128 lanes with three 3 ms tests
+each, every test against R from its own pass. Each of the 130,944 cells of a
+snapshot is then taken as a peak. That is fair for noise-only peaks, because
+their tests read milliseconds that the search never saw. Neighbouring cells
+are correlated, so crossings come in small clusters, and we take the
+standard error from the spread between snapshots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Closed form
+     - Measured
+     - Make target (test)
+   * - Noise cell crossing one 3 ms test
+     - 2.026e-2
+     - 2.017e-2 over 12,582,912 test cells (ratio 0.996)
+     - make test-stats_acq_false_verify
+   * - Noise-only peak passing 2 of 3 tests
+     - 1.214e-3
+     - 1.203e-3 over 4,190,208 peaks (ratio 0.990, standard error 0.019)
+     - make test-stats_acq_false_verify
+
+The test takes about 28 CPU seconds on the model. P_FV at the reset value of
+alpha (0) is 1, because R is then 0 and every test crosses.
+
 Interference
 ~~~~~~~~~~~~
 
@@ -162,15 +202,99 @@ The FIFO's reset handshake changed after the earlier runs, and the first
 sample now reaches the core at a different SC, so every trial's snapshot
 holds other samples than before. In the pulse case trial 38 then verified a
 wrong peak (code bin 700 and Doppler bin -26, against the signal at 506 and
--19), which was the strongest peak of its dwell. With noise alone a wrong
-peak passes two of three tests about once in 800. Whether this one was noise
-or a residue of the pulses has not been analysed.
+-19), which was the strongest peak of its dwell. It is a residue of the
+pulses, not a noise draw. With the signal left out of the same ADC file (same
+noise, same pulses) the search still verifies bin 700 at Doppler -26, and all
+four listed peaks lie at Doppler -26. Averaged over the snapshot's 19 ms,
+the cells at Doppler -26 and code bins 700 to 705, 573, 903 and 970 sit at
+about three times the floor in every millisecond, and 436 cells of the
+snapshot have a 19 ms mean above twice the floor. With an ideal DC removal
+the same samples give 32 such cells and a largest mean of 2.3, as noise
+alone does.
+
+The bit-exact sample path model gives this snapshot word for word, so the
+RTL does what its specification says, and the residue comes from the
+specification. The DC loop of gnl_fe runs on every sample, the pulses
+included, so its estimate follows the pulse train, and subtracting that
+estimate leaves a waveform locked to the pulses in every sample that the
+blanker keeps. Like the DC offset of the tone case, the waveform repeats in
+every millisecond, so the cells it reaches cross in test after test. In the
+model, holding the DC loop on every sample that the blanker removes takes it
+away (33 cells above twice the floor, and every Doppler bin's mean within 1%
+of the rest). The other pulse trials carry the same residue, more weakly
+(trials 0 to 5 have 71 to 414 cells above twice the floor). The fix belongs
+in gnl_fe and is not made here, so the pulse figure above still includes the
+residue.
 
 A rough estimate of the signal energy in the true cells of the first eight
 trials of each test gives about the same value for the 40 dB-Hz detection
 trials and for both 42 dB-Hz interference cases, so the sample path costs
 about 2 dB under either interferer. That is the whole of the 2 dB allowance
 between the two targets.
+
+Misses of the peak-order stimulus at 48 dB-Hz
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level peak-order stimulus (C/A PRN 3 at 48 dB-Hz and -1,700 Hz,
+midway between Doppler bins -3 and -4, no data bits, 8 lanes, NC = 1, two
+of three 1 ms tests at alpha = 4.5) ended NOT_FOUND in some probe runs. We
+ran those cases through the bit-exact sample path and search models. The
+path model, fed with the sample file from SC 106 on (where the testbench
+puts it), gives the traced snapshot of ``top_acq_order`` word for word, and
+the three tests below compare the RTL with the model bit for bit, so the
+model runs stand for the RTL.
+
+The signal is lost ahead of the acquisition engine. The top-level
+acquisition tests program the DC loop with ``dc_shift`` = 4, and the loop is
+a first-order high-pass with its corner at 2^-k x 40.92 MHz / 2 pi, 407 kHz
+at k = 4. That takes the low-frequency part of the C/A main lobe away and
+distorts the correlation peak. In double precision the best 1 ms cell of
+this signal falls from 39 to 11.2 times the noise mean, a loss of 5.5 dB
+(1.5 dB at k = 6, 0.03 dB at k = 10, the setting of the statistical trials).
+The estimate of 28 left this loss out. A cell near 11 times the noise mean
+is level with the largest of 130,944 noise cells (about 12), so at NC = 1
+the largest cell is often noise, or a weak bin of the spread peak that then
+fails its tests (see Signal loss in the tests in the detection
+specification). No data bit is involved, since the stimulus has none, and no
+fault either: the model follows the specifications and the RTL equals the
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed, code phase
+     - dc_shift = 4 (model and RTL)
+     - dc_shift = 10 (model)
+     - Test
+   * - 38, 1,011.4 chips
+     - NOT_FOUND. Bin 2,015 is listed first, its tests average 4.7 floors
+       against R = 4.5, and one of three crosses
+     - VERIFIED, 3 of 3
+     - top_acq_order48_s38
+   * - 43, 1,010.4 chips
+     - NOT_FOUND. No signal bin among the four listed peaks
+     - VERIFIED, 3 of 3
+     - top_acq_order48_s43
+   * - 42, 1,010.4 chips
+     - VERIFIED on its second peak (bin 2,014), so this probe does not
+       miss on this RTL
+     - VERIFIED, 3 of 3
+     - top_acq_order48_s42
+   * - 100 to 115, 1,010.4 chips
+     - 16 of 16 VERIFIED, two on their second peak
+     - not run
+     - ``dv/stats/order_loss.py``
+   * - 100 to 115, 1,011.4 chips
+     - 12 of 16 VERIFIED, 4 NOT_FOUND
+     - 16 of 16 VERIFIED
+     - ``dv/stats/order_loss.py``
+
+So at 1,011.4 chips a quarter of the seeds miss, and with the slow DC loop
+none do. The three tests keep the probes with the outcome the model
+predicts. The loss of the DC loop belongs in the front-end specification,
+which does not state it yet. ``dv/stats/order_loss.py`` prints the loss and the model
+outcome for a range of seeds, for example
+``python3 dv/stats/order_loss.py --seeds 38 38 --code 1011.4``.
 
 Comparison with the model
 -------------------------

@@ -290,6 +290,12 @@ top_host_vms             V of 21, 24 and 31 refused with VMS alone, with NC and 
 top_acq_order            A search whose signal enters the peak list last, so the slot order differs from the
                          value order (the checker fails if it does not). The record must list the peaks
                          strongest first, as the model does.
+top_acq_order48_s38      The peak-order stimulus at 48 dB-Hz with seed 38 and the code phase at 1,011.4 chips,
+                         where the DC loop (``dc_shift`` = 4) leaves the signal's best cell level with the
+                         largest noise cells. Checked bit for bit like top_acq_order, and the search must end
+                         NOT_FOUND, the model's outcome (see the measured results page).
+top_acq_order48_s42      The same with seed 42 at 1,010.4 chips, which the model verifies on its second peak.
+top_acq_order48_s43      The same with seed 43 at 1,010.4 chips, which must end NOT_FOUND.
 top_acq_timeout          A search with hand-off to channel 0 and a 2 ms confirmation window. Once the
                          hand-off start is pending the sample clock stops. The job must end with
                          ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
@@ -385,6 +391,7 @@ Top level, in CI           the tests above, at 8 lanes and 3 channels, and the t
                            the shipped sizes of both builds
 Unit harnesses             detection trials, crossing rate on RTL cells, interference trials and
                            tracking runs (see the measured results page)
+Bit-exact model, in CI     false verification of noise-only peaks (stats_acq_false_verify)
 =========================  ==================================================================
 
 The acquisition tests take about 2.6 million core cycles each, because a

@@ -204,6 +204,84 @@ verify_peaks have been tried), the job re-dwells while attempt + 1 <
 ``attempts``: it takes a new capture, increments attempt and searches again
 (the code is still loaded). Without attempts left it ends as ACQ_NOT_FOUND.
 
+False verification
+~~~~~~~~~~~~~~~~~~
+
+A peak that is only noise still gets its A tests. They read milliseconds
+that the search never saw, so its test cells are noise cells like any other,
+whatever made the peak the largest of its dwell. A test cell of V ms is the
+sum of V independent exponential cells, and the floor of its pass is their
+common mean, so with R = alpha x floor a noise cell crosses with the Erlang
+tail
+
+  p = exp(-alpha V) x sum over k = 0 to V - 1 of (alpha V)^k / k!
+
+which is exp(-R / 2 sigma^2) at V = 1. The floor is itself an estimate, the
+mean of 8,192 cells that are partly correlated between neighbours. Its
+spread of about 1% moves p by far less than 1%, so we leave it out. The
+tests of one peak are independent, and the peak passes as the paper's
+verification stage does (Yu and Collings, section 3.2, the false-alarm
+probability of the verification stage), with
+
+  P_FV = sum over i = B to A of C(A, i) p^i (1 - p)^(A - i).
+
+.. list-table::
+   :header-rows: 1
+
+   * - alpha (Q4.12)
+     - p, V = 3 ms
+     - P_FV, 2 of 3
+     - One false verification in
+   * - 0 (register reset value)
+     - 1
+     - 1
+     - every peak
+   * - 2.5 (10,240)
+     - 0.0203
+     - 1.21e-3
+     - 823 peaks
+   * - 3.0 (12,288)
+     - 6.23e-3
+     - 1.16e-4
+     - 8,600 peaks
+   * - 3.5 (14,336)
+     - 1.83e-3
+     - 1.01e-5
+     - 99,000 peaks
+   * - 4.0 (16,384)
+     - 5.22e-4
+     - 8.2e-7
+     - 1.2 million peaks
+
+An absent PRN has two peaks verified at the default ``verify_peaks``, so it
+is handed off as found with twice the per-peak figure. Note that with the
+reset value of ``alpha`` R is 0, every cell crosses, and every search
+verifies its strongest peak, so the host must always program ``alpha``.
+``make test-stats_acq_false_verify`` checks p and P_FV at alpha = 2.5 on the
+bit-exact model (see the results page).
+
+The figure holds only while a cell's noise is independent from one
+millisecond to the next. An input that puts the same waveform into every
+millisecond (a DC offset, or a residue locked to a pulse train) gives some
+cells a steady part that crosses in test after test like a weak signal.
+
+Signal loss in the tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A test reads only the listed bin, never its neighbours. A signal's
+correlation peak spans the two half-chip bins on either side of its code
+phase, and the search lists whichever of them came out larger. At a short
+dwell noise can make that the one farther from the signal. That bin is a
+quarter to half a chip off, so its test cells carry 2.5 to 6 dB less signal
+than the peak of the correlation triangle, a loss that the search did not
+see. A high-pass ahead of the engine (a fast DC loop in gnl_fe) widens the
+loss, because it spreads the peak over more bins. For example, the
+peak-order stimulus of the top-level tests at 48 dB-Hz with seed 38 and a
+code phase of 1,011.4 chips lists bin 2,015, whose tests average 4.7 floors
+against R = 4.5 floors, while bins 2,016 and 2,018 average 8.5 and 14.3
+floors, so only one test of three crosses and the job ends ACQ_NOT_FOUND
+(``top_acq_order48_s38``).
+
 Drift correction
 ----------------
 

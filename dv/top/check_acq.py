@@ -265,7 +265,10 @@ def main():
             problems.append(f"capture record SC {records[0]['capture_sc']}, capture wrote from {first_done[1]}")
         if first_done and first_done[1] % MS_SAMPLES:
             problems.append(f"capture SC {first_done[1]} is not a multiple of {MS_SAMPLES}")
-        if len(summary) < 2 or (job["bin_count"] == 2046 and summary[1] not in ("VERIFIED", "ACQUIRED")):
+        if config.get("expect"):
+            if summary[1:2] != [config["expect"]]:
+                problems.append(f"search ended {summary[1:2]}, the model predicts {config['expect']} here")
+        elif len(summary) < 2 or (job["bin_count"] == 2046 and summary[1] not in ("VERIFIED", "ACQUIRED")):
             problems.append(f"search ended {summary[1:2]}, a {config['signal']['cn0']} dB-Hz signal should verify")
 
     # The search job, bit for bit from its snapshot and descriptor
@@ -298,7 +301,8 @@ def main():
             want_status = "VERIFIED"
         if seen["status_name"] != want_status:
             problems.append(f"search result {seen['status_name']}, expected {want_status}")
-        if config["kind"] == "order" and [(p["bin"], p["value"]) for p in want["slots"]] == \
+        if config["kind"] == "order" and not config.get("expect") and \
+                [(p["bin"], p["value"]) for p in want["slots"]] == \
                 [(p["bin"], p["value"]) for p in want["peaks"]]:
             problems.append("the model's peak slots are already strongest first, so the order is not exercised")
         for k in range(4):

@@ -91,8 +91,13 @@ def main():
     parser.add_argument("--l5", type=int, default=1)
     parser.add_argument("--EN_L5", type=int, default=1)
     parser.add_argument("--EN_MPMON", type=int, default=1)
+    parser.add_argument("--code", type=float, help="code phase in chips at file sample 0, instead of the case's")
+    parser.add_argument("--expect", choices=("VERIFIED", "NOT_FOUND"),
+                        help="search outcome that the model predicts for this stimulus")
     args = parser.parse_args()
-    case = CASES[args.kind]
+    case = dict(CASES[args.kind])
+    if args.code is not None:
+        case["code"] = args.code
     params = dict(NUM_LANES=args.lanes, NUM_L1_CH=args.l1, NUM_L5_CH=args.l5, EN_L5=args.EN_L5,
                   EN_MPMON=args.EN_MPMON, CODE_CHIPS=1023, JOB_DEPTH=8)
     r = gnl_regs.by_label(gnl_regs.register_map(params))
@@ -276,7 +281,8 @@ def main():
                             dc_shift=4)
         pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
     config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
-                  signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS)
+                  signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS,
+                  expect=args.expect)
     pathlib.Path("acq_config.json").write_text(json.dumps(config, indent=1) + "\n")
     pathlib.Path("host.txt").write_text("\n".join(ops) + "\n")
     return 0
