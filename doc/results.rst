@@ -140,6 +140,14 @@ their tests read milliseconds that the search never saw. Neighbouring cells
 are correlated, so crossings come in small clusters, and we take the
 standard error from the spread between snapshots.
 
+The closed form also needs each cell's noise to be new in every
+millisecond. A waveform that repeats every millisecond (a DC offset, or the
+pulse residue described under Interference) gives some cells a steady part.
+We count the cells whose mean over the 19 ms of a snapshot exceeds twice the
+floor, in double precision. For noise that is 130,944 times the Erlang tail
+at 38 with 19 degrees, 32.1 cells per snapshot, and a snapshot fails above
+twice that.
+
 .. list-table::
    :header-rows: 1
 
@@ -155,9 +163,45 @@ standard error from the spread between snapshots.
      - 1.214e-3
      - 1.203e-3 over 4,190,208 peaks (ratio 0.990, standard error 0.019)
      - make test-stats_acq_false_verify
+   * - Cells above twice the floor over 19 ms, noise only
+     - 32.1 per snapshot, at most 64
+     - 22 to 42 per snapshot over 32 snapshots
+     - make test-stats_acq_false_verify
+   * - Noise-only peaks verified, 10%-duty pulses, 4 searches
+     - 1.21e-3 per peak, at most 1 of 8
+     - 0 of 8
+     - make test-stats_acq_false_pulse (fails)
+   * - Cells above twice the floor over 19 ms, same 4 snapshots
+     - 32.1 per snapshot, at most 64
+     - 71, 82, 170 and 414
+     - make test-stats_acq_false_pulse (fails)
+   * - Noise-only peaks verified, 10%-duty pulses, 100 searches
+     - 1.21e-3 per peak, at most 3 of 192
+     - 8 of 192 (4.2e-2, 34 times the closed form), and 67 to 553 cells above
+       twice the floor per snapshot
+     - run by hand, see Running the tests
 
-The test takes about 28 CPU seconds on the model. P_FV at the reset value of
-alpha (0) is 1, because R is then 0 and every test crosses.
+The pulse rows run the stimulus of ``stats_acq_pulse`` with the signal left
+out (the same noise and pulses, trial for trial) through the front-end and
+acquisition harnesses, with maximum selection and two peaks verified per
+search as in the detection trials. They cannot take every cell as a peak,
+because the pulse residue makes the cells that win the search the very
+cells that cross again in the tests.
+
+The 100 searches verified a noise peak in 8 of them, 8 of the 192 peaks
+tested, where noise alone would give at most 3 in 999 runs of 1,000. Six of
+the eight peaks lay at Doppler bin -26, as in trial 38, and every snapshot
+had 67 to 553 cells above twice the floor against 32.1 for noise. So with
+10%-duty pulses an absent PRN is reported found in about one search in 12,
+and the closed form does not hold until the DC loop is fixed.
+
+The model test takes about 25 CPU seconds. A pulse search costs about 11
+CPU seconds in the two harnesses, so the CI test runs four of them (75 CPU
+seconds in all), and the 100-search run is left outside CI. Four searches
+are too few to show the false verifications themselves, but the steady-cell
+count fails on every one of them, so ``stats_acq_false_pulse`` fails until
+the DC loop is fixed. P_FV at the reset value of alpha (0) is 1, because R
+is then 0 and every test crosses.
 
 Interference
 ~~~~~~~~~~~~
@@ -222,7 +266,8 @@ every millisecond, so the cells it reaches cross in test after test. In the
 model, holding the DC loop on every sample that the blanker removes takes it
 away (33 cells above twice the floor, and every Doppler bin's mean within 1%
 of the rest). The other pulse trials carry the same residue, more weakly
-(trials 0 to 5 have 71 to 414 cells above twice the floor). The fix belongs
+(trials 0 to 5 have 71 to 414 cells above twice the floor). How often it
+passes verification is measured above (False verification). The fix belongs
 in gnl_fe and is not made here, so the pulse figure above still includes the
 residue.
 
@@ -345,6 +390,18 @@ and reuse it while its sources are unchanged.
 
    python3 dv/bin/run_tests.py --jobs 2 stats_acq_detect stats_acq_crossing \
        stats_acq_cycles stats_acq_tone stats_acq_pulse
+
+The 100-search pulse run of the false-verification table is not a CI test.
+It runs in an empty folder with
+
+.. code-block:: text
+
+   python3 <repo>/dv/stats/gen_fe_trials.py --case pulse --trials 100 --seed 43 --absent
+   STATS_JOBS=2 python3 <repo>/dv/stats/run_trials.py pulse --standalone \
+       --fe-plusargs '+BLANK_EN=1 +BLANK_T=100 +HOLDOFF=4'
+
+and takes about 1,100 CPU seconds. ``--standalone`` builds both harnesses
+into ``build/stats_cache`` and runs trial 0 as well.
 
 ``--jobs 2`` runs one test at a time. ``make test-stats_acq_detect`` runs a
 single test. The check scripts run ``STATS_JOBS`` trial processes at a time

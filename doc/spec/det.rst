@@ -210,18 +210,18 @@ False verification
 A peak that is only noise still gets its A tests. They read milliseconds
 that the search never saw, so its test cells are noise cells like any other,
 whatever made the peak the largest of its dwell. A test cell of V ms is the
-sum of V independent exponential cells, and the floor of its pass is their
-common mean, so with R = alpha x floor a noise cell crosses with the Erlang
-tail
+sum of V independent exponential cells, and the floor of its pass is the
+mean of such sums, V times the mean of one exponential cell. With
+R = alpha x floor a noise cell therefore crosses with the Erlang tail
 
   p = exp(-alpha V) x sum over k = 0 to V - 1 of (alpha V)^k / k!
 
 which is exp(-R / 2 sigma^2) at V = 1. The floor is itself an estimate, the
 mean of 8,192 cells that are partly correlated between neighbours. Its
-spread of about 1% moves p by far less than 1%, so we leave it out. The
-tests of one peak are independent, and the peak passes as the paper's
-verification stage does (Yu and Collings, section 3.2, the false-alarm
-probability of the verification stage), with
+spread of about 2% raises the mean of p by about 0.5% at the defaults, so we
+leave it out. The tests of one peak are independent, and the peak passes as
+the paper's verification stage does (Yu and Collings, section 3.2, the
+false-alarm probability of the verification stage), with
 
   P_FV = sum over i = B to A of C(A, i) p^i (1 - p)^(A - i).
 
@@ -254,7 +254,8 @@ probability of the verification stage), with
      - 1.2 million peaks
 
 An absent PRN has two peaks verified at the default ``verify_peaks``, so it
-is handed off as found with twice the per-peak figure. Note that with the
+is reported found with about twice the per-peak figure (2.4e-3 at
+alpha = 2.5). Note that with the
 reset value of ``alpha`` R is 0, every cell crosses, and every search
 verifies its strongest peak, so the host must always program ``alpha``.
 ``make test-stats_acq_false_verify`` checks p and P_FV at alpha = 2.5 on the
@@ -277,9 +278,9 @@ than the peak of the correlation triangle, a loss that the search did not
 see. A high-pass ahead of the engine (a fast DC loop in gnl_fe) widens the
 loss, because it spreads the peak over more bins. For example, the
 peak-order stimulus of the top-level tests at 48 dB-Hz with seed 38 and a
-code phase of 1,011.4 chips lists bin 2,015, whose tests average 4.7 floors
-against R = 4.5 floors, while bins 2,016 and 2,018 average 8.5 and 14.3
-floors, so only one test of three crosses and the job ends ACQ_NOT_FOUND
+code phase of 1,011.4 chips lists bin 2,015. Over the snapshot's 19 ms that
+bin averages 4.7 floors against R = 4.5 floors, while bins 2,016 and 2,018
+average 8.5 and 14.3 floors, so only one of its three tests crosses and the job ends ACQ_NOT_FOUND
 (``top_acq_order48_s38``).
 
 Drift correction

@@ -13,11 +13,15 @@ from scipy import stats
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path[:0] = [str(HERE), str(HERE.parents[0] / "model")]
 import gnl_acq_model as acq  # noqa: E402
+import model_detect  # noqa: E402
 import stats_signal as sig  # noqa: E402
 
 LANES = 128
 CODE_BINS = 2 * sig.CODE_CHIPS
 SNAP_MS = 20
+STEADY_MS = 19
+STEADY_LEVEL = 2.0
+STEADY_MARGIN = 2.0
 
 
 def test_crossing(alpha, v_ms):
@@ -29,6 +33,23 @@ def false_verification(alpha, a_tests, b_needed, v_ms):
     """Probability that a noise-only peak crosses in at least B of its A tests."""
     p = test_crossing(alpha, v_ms)
     return sum(math.comb(a_tests, i) * p ** i * (1 - p) ** (a_tests - i) for i in range(b_needed, a_tests + 1))
+
+
+def steady_expected(cells=CODE_BINS * 64):
+    """Noise cells whose mean over STEADY_MS milliseconds exceeds STEADY_LEVEL floors."""
+    return cells * float(stats.gamma.sf(STEADY_LEVEL * STEADY_MS, STEADY_MS))
+
+
+def steady_cells(levels, prn):
+    """Cells above STEADY_LEVEL floors on average over the snapshot, in double precision. Noise that repeats
+    every millisecond (an offset, or a residue locked to an interferer) raises this count."""
+    replica = np.fft.fft(model_detect.half_chip_replica(prn))
+    m = sig.MS_SAMPLES
+    mean = np.zeros((64, m))
+    for ms in range(STEADY_MS):
+        cells = np.abs(model_detect.ms_cells(levels[ms * m:(ms + 1) * m], replica)) ** 2
+        mean += cells / cells.mean()
+    return int((mean / STEADY_MS > STEADY_LEVEL).sum())
 
 
 def snapshot_levels(seed, index):
@@ -45,6 +66,7 @@ def snapshot_levels(seed, index):
 def snapshot_counts(seed, index, alpha_q, a_tests, b_needed, v_ms, first_ms):
     """Every cell of the test windows taken as a peak: its tests run as gnl_det runs them."""
     levels, prn = snapshot_levels(seed, index)
+    steady = steady_cells((levels[0] + 1j * levels[1]) * (1 - levels[2]), prn)
     chips = acq.code_buffer(sig.ca_code_cfg(prn), sig.CODE_CHIPS)
     passed = np.zeros((CODE_BINS // LANES + 1, LANES, 64), dtype=np.int64)
     crossings = 0
@@ -64,7 +86,7 @@ def snapshot_counts(seed, index, alpha_q, a_tests, b_needed, v_ms, first_ms):
     # Bins past 2,045 repeat the first ones, so they are left out
     peaks = passed.reshape(-1, 64)[:CODE_BINS]
     verified = int((peaks >= b_needed).sum())
-    return crossings, cells, verified, peaks.shape[0] * 64
+    return crossings, cells, verified, peaks.shape[0] * 64, steady
 
 
 def main():
@@ -104,6 +126,13 @@ def main():
         lines.append(f"{'PASS' if ok else 'FAIL'} {label}, alpha {alpha:g}, V = {v_ms} ms: {seen}/{count} = "
                      f"{rate:.4e}, closed form {want:.4e}, ratio {rate / want:.3f} "
                      f"(within {100 * args.tolerance:.0f}%)")
+    steady = [r[4] for r in rows]
+    limit = STEADY_MARGIN * steady_expected()
+    ok = max(steady) <= limit
+    failed += not ok
+    lines.append(f"{'PASS' if ok else 'FAIL'} cells above {STEADY_LEVEL:g} floors over {STEADY_MS} ms: "
+                 f"{min(steady)} to {max(steady)} per snapshot, closed form {steady_expected():.1f}, "
+                 f"limit {limit:.0f}")
     per_snapshot = [r[2] / r[3] / p_false for r in rows]
     lines.append(f"per-snapshot ratio of false verifications to the closed form: mean {np.mean(per_snapshot):.3f}, "
                  f"standard error {np.std(per_snapshot, ddof=1) / math.sqrt(len(rows)):.3f} over {len(rows)} "

@@ -39,14 +39,15 @@ def adc_codes(x):
     return ((part(x.real) << 4) | part(x.imag)).astype(np.uint8)
 
 
-def write_adc(case, seed, trial, cn0):
+def write_adc(case, seed, trial, cn0, present=True):
     """ADC stream of one trial in the harness format, one byte per line (I high nibble)."""
     truth, rng = draw(case, seed, trial)
     n = np.arange(ADC_SAMPLES)
     noise_rms = TONE_NOISE if case == "tone" else PULSE_NOISE
     amplitude = noise_rms * np.sqrt(10 ** (cn0 / 10) / sig.ADC_RATE)
     x = noise_rms / np.sqrt(2) * (rng.standard_normal(ADC_SAMPLES) + 1j * rng.standard_normal(ADC_SAMPLES))
-    x += sig.signal_samples(truth, ADC_SAMPLES, sig.ADC_RATE, amplitude)
+    if present:
+        x += sig.signal_samples(truth, ADC_SAMPLES, sig.ADC_RATE, amplitude)
     if case == "tone":
         x += TONE_AMPLITUDE * np.exp(1j * (2 * np.pi * truth["tone_hz"] * n / sig.ADC_RATE
                                            + truth["interferer_phase"]))
@@ -68,6 +69,7 @@ def main():
     parser.add_argument("--cn0", type=float, default=42.0)
     parser.add_argument("--alpha", type=float, default=2.5)
     parser.add_argument("--nc", type=int, default=10)
+    parser.add_argument("--absent", action="store_true", help="noise and interferer only, for false verification")
     parser.add_argument("--write", type=int, nargs="*", default=[0], help="trials whose ADC file is written now")
     args = parser.parse_args()
 
@@ -79,12 +81,12 @@ def main():
             init_b = sig.ca_code_cfg(truth["prn"])["init_b"]
             jobs.write(f"{trial} {init_b:x} {args.nc} {int(round(args.alpha * 4096))} 3 2 3 2\n")
             truth.pop("bits")
-            truths.append(dict(trial=trial, present=True, cn0=args.cn0, alpha=args.alpha, nc=args.nc,
-                               case=args.case, seed=args.seed, **truth))
+            truths.append(dict(trial=trial, present=not args.absent, cn0=args.cn0, alpha=args.alpha,
+                               nc=args.nc, case=args.case, seed=args.seed, **truth))
     with open("truth.json", "w") as out:
         json.dump(truths, out, indent=1)
     for trial in args.write:
-        write_adc(args.case, args.seed, trial, args.cn0)
+        write_adc(args.case, args.seed, trial, args.cn0, not args.absent)
 
 
 if __name__ == "__main__":

@@ -105,9 +105,9 @@ def acq_shards(sim, first, count):
     return outs
 
 
-def fe_trial(sim, case, seed, trial, cn0, plusargs):
+def fe_trial(sim, case, seed, trial, cn0, plusargs, present=True):
     import gen_fe_trials
-    gen_fe_trials.write_adc(case, seed, trial, cn0)
+    gen_fe_trials.write_adc(case, seed, trial, cn0, present)
     try:
         run_sim(sim, [f"+TRIAL={trial}"] + plusargs, f"fe_{trial:04d}.log")
     finally:
@@ -178,6 +178,45 @@ def detection(truths, rows, label):
     return ok, rate
 
 
+def false_verification(truths, rows, label):
+    """Noise-only trials: peaks verified against the closed form of the detection specification."""
+    from scipy.stats import binom
+    import false_verify
+    tested = 0
+    verified = 0
+    lines = []
+    for truth in truths:
+        row = rows.get(truth["trial"])
+        if row is None:
+            sys.exit(f"trial {truth['trial']} has no result")
+        tested += row["peaks_verified"]
+        peak = verified_peak(row)
+        verified += peak is not None
+        lines.append(f"{truth['trial']:4d} prn {truth['prn']:2d} absent -> status {row['status']} "
+                     f"peaks {[p[:2] for p in row['peaks']]} tested {row['peaks_verified']} "
+                     f"tests passed {row['tests_passed']}{' FALSE VERIFIED ' + str(peak) if peak else ''}")
+    pathlib.Path("trials.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        if "FALSE" in line:
+            print(line)
+    a_tests, b_needed, v_ms = truths[0].get("tests", (3, 2, 3))
+    p_false = false_verify.false_verification(truths[0]["alpha"], a_tests, b_needed, v_ms)
+    limit = int(binom.ppf(0.999, tested, p_false))
+    ok = verified <= limit
+    print(f"{label}: {verified} of {tested} noise-only peaks verified, closed form {p_false:.3e} per peak, "
+          f"at most {limit} expected at 99.9%: {'pass' if ok else 'MISS'}")
+
+    # Noise that repeats every millisecond breaks the closed form
+    steady = [false_verify.steady_cells(sig.snapshot_levels(sig.read_snapshot(f"snap_{t['trial']:04d}.hex")),
+                                        t["prn"]) for t in truths]
+    steady_limit = false_verify.STEADY_MARGIN * false_verify.steady_expected()
+    steady_ok = max(steady) <= steady_limit
+    print(f"cells above {false_verify.STEADY_LEVEL:g} floors over {false_verify.STEADY_MS} ms per snapshot: "
+          f"{steady}, closed form {false_verify.steady_expected():.1f}, limit {steady_limit:.0f}: "
+          f"{'pass' if steady_ok else 'MISS'}")
+    return ok and steady_ok
+
+
 def snapshot_offset(trial):
     """Power of a snapshot's mean against its variance in dB. An offset repeats in every millisecond
     and correlates with the code like a weak signal, so verification cannot reject it."""
@@ -200,6 +239,8 @@ def main():
     parser.add_argument("kind", choices=("detect", "crossing", "cycles", "tone", "pulse"))
     parser.add_argument("--fe-plusargs", default="")
     parser.add_argument("--model", action="store_true", help="print the float model prediction too")
+    parser.add_argument("--standalone", action="store_true",
+                        help="sample path trials outside the test runner: build the harness and run trial 0 too")
     args = parser.parse_args()
 
     truths = json.load(open("truth.json"))
@@ -248,16 +289,22 @@ def main():
 
     # Sample path trials, then the acquisition harness on their snapshots
     fe_sim = pathlib.Path("obj/sim").resolve()
+    first = 1
+    if args.standalone:
+        fe_sim = cached_harness("tb_stats_fe", "dv/stats/tb_stats_fe.f")
+        first = 0
     plusargs = shlex.split(args.fe_plusargs)
     acq_sim = cached_harness("tb_stats_acq", "dv/stats/tb_stats_acq.f")
     with concurrent.futures.ProcessPoolExecutor(max_workers=workers()) as pool:
-        futures = [pool.submit(fe_trial, fe_sim, args.kind, t["seed"], t["trial"], t["cn0"], plusargs)
-                   for t in truths[1:]]
+        futures = [pool.submit(fe_trial, fe_sim, args.kind, t["seed"], t["trial"], t["cn0"], plusargs,
+                               t["present"]) for t in truths[first:]]
         for fut in futures:
             fut.result()
     outs = acq_shards(acq_sim, 0, count)
-    snapshot_truth(truths)
     rows = read_results(outs)
+    if not any(t["present"] for t in truths):
+        return 0 if false_verification(truths, rows, f"{args.kind}, noise only, {count} trials") else 1
+    snapshot_truth(truths)
     ok, _ = detection(truths, rows, f"42 dB-Hz with {args.kind}, NC 10, {count} trials")
     depth = [int(t["fe"]["notch_depth"].split()[0]) for t in truths]
     blanked = [int(t["fe"]["blank_count"]) for t in truths]
