@@ -296,7 +296,8 @@ at k = 4. That takes the low-frequency part of the C/A main lobe away and
 distorts the correlation peak. In double precision the best 1 ms cell of
 this signal falls from 39 to 11.2 times the noise mean, a loss of 5.5 dB
 (1.5 dB at k = 6, 0.03 dB at k = 10, the setting of the statistical trials).
-The estimate of 28 left this loss out. A cell near 11 times the noise mean
+The half-bin Doppler and quarter-chip code losses alone would leave about
+28. A cell near 11 times the noise mean
 is level with the largest of 130,944 noise cells (about 12), so at NC = 1
 the largest cell is often noise, or a weak bin of the spread peak that then
 fails its tests (see Signal loss in the tests in the detection
@@ -308,8 +309,8 @@ model.
    :header-rows: 1
 
    * - Seed, code phase
-     - dc_shift = 4 (model and RTL)
-     - dc_shift = 10 (model)
+     - dc_shift = 4
+     - dc_shift = 10
      - Test
    * - 38, 1,011.4 chips
      - NOT_FOUND. Bin 2,015 is listed first, its tests average 4.7 floors
@@ -328,17 +329,19 @@ model.
    * - 100 to 115, 1,010.4 chips
      - 16 of 16 VERIFIED, two on their second peak
      - not run
-     - ``dv/stats/order_loss.py``
+     - none, model only (``dv/stats/order_loss.py``)
    * - 100 to 115, 1,011.4 chips
      - 12 of 16 VERIFIED, 4 NOT_FOUND
      - 16 of 16 VERIFIED
-     - ``dv/stats/order_loss.py``
+     - none, model only (``dv/stats/order_loss.py``)
 
-So at 1,011.4 chips a quarter of the seeds miss, and with the slow DC loop
-none do. The three tests keep the probes with the outcome the model
-predicts. The loss of the DC loop belongs in the front-end specification,
-which does not state it yet. ``dv/stats/order_loss.py`` prints the loss and the model
-outcome for a range of seeds, for example
+The first three rows ran in the RTL as well as in the model, and the
+outcome column for dc_shift = 10 is the model's. So at 1,011.4 chips a
+quarter of the seeds miss, and with the slow DC loop none do. The three
+tests keep the probes with the outcome the model predicts. The loss of the
+DC loop belongs in the front-end specification, which does not state it
+yet. ``dv/stats/order_loss.py`` prints the loss and the model outcome for a
+range of seeds, for example
 ``python3 dv/stats/order_loss.py --seeds 38 38 --code 1011.4``.
 
 Comparison with the model
