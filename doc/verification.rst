@@ -390,8 +390,8 @@ Python, in CI              test_stats.py through top_model_stats
 Top level, in CI           the tests above, at 8 lanes and 3 channels, and the top_full tests at
                            the shipped sizes of both builds
 Unit harnesses             detection trials, crossing rate on RTL cells, interference trials,
-                           false verification with pulses and tracking runs (see the measured
-                           results page)
+                           false verification with pulses (stats_acq_false_pulse) and tracking
+                           runs (see the measured results page)
 Bit-exact model, in CI     false verification of noise-only peaks (stats_acq_false_verify)
 =========================  ==================================================================
 
