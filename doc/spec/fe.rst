@@ -76,18 +76,41 @@ DC removal
 Each band and component (I and Q) has its own loop. An ADC code c (-8 to 7)
 enters as x = 16c. The estimate is kept in a signed accumulator A of 25 bits
 with 15 fractional bits below the sample LSB, and A is 0 after a core reset.
-With k = ``i_cfg[b].dc_shift`` and ``>>`` an arithmetic shift (rounding toward
-minus infinity), each sample does
+The loop is counted in samples, not cycles. With samples numbered n in the
+order they leave gnl_fe, A[n] is the accumulator after the update of sample
+n, and A[n] = 0 for every n below the first sample after a core reset. With
+k = ``i_cfg[b].dc_shift``, b[n] the blank decision that gnl_imit returns for
+sample n, and ``>>`` an arithmetic shift (rounding toward minus infinity),
+every sample n does
 
 .. code-block:: text
 
-   dc    = (A + 2^14) >> 15
-   y     = x - dc                  (output, never saturates)
-   A_new = A + ((x * 2^15 - A) >> k)
+   dc[n] = (A[n-2] + 2^14) >> 15
+   y[n]  = x[n] - dc[n]                              (output, never saturates)
+   A[n]  = A[n-1]                                    if b[n] = 1
+   A[n]  = A[n-1] + ((x[n] * 2^15 - A[n-1]) >> k)    if b[n] = 0
 
-The output uses the estimate from before the sample. For k = 0 the loop is off
-and A is held at 0, so y = x. For example, with k = 6, A = 0 and a steady code
-of 3, the first outputs are 48, then 47 once A has reached 2^14.
+So the output of sample n subtracts the estimate after the updates of the
+samples up to n - 2, and a sample that the blanker removes leaves A as it
+was. Without the hold, the loop follows a pulse train, and the estimate that
+is then subtracted leaves a waveform locked to the pulses in every sample
+that the blanker keeps. It repeats every millisecond, so the same code and
+Doppler cells see it in every test, and a noise peak can pass verification.
+
+For k = 0 the loop is off and A is held at 0, so y = x. For example, with
+k = 6, A = 0, no blanking and a steady code of 3, the first update gives
+A = 24,576, and the outputs are 48, 48, 47, 47 and so on. If the first of
+those samples is blanked, the first update comes one sample later and the
+outputs are 48, 48, 48, 47.
+
+The rule holds for any gap of three or more core cycles between samples, so
+a test at one sample every third cycle and the product at one every twelfth
+give the same outputs. The update of sample n waits for b[n], which arrives
+BLANK_LAT (2) cycles after the output of sample n, so it is applied when
+sample n + 1 enters and is rounded in time for sample n + 2. A change of
+dc_shift takes effect within two samples of the write. Which sample first
+uses the new value is not specified, so bit-exact tests keep dc_shift steady
+while samples flow.
 
 The estimate is rounded to the nearest LSB. Truncating it would leave every
 output half an LSB (1/32 of an ADC step) high on average. With a strong tone
@@ -97,8 +120,43 @@ which correlates with the code into the same cells every millisecond and can
 pass verification as a weak signal.
 
 Both x and dc lie between -128 and 112, so y fits in 10 bits without
-saturation. ``o_status[b].dc_i`` and ``dc_q`` show the rounded estimate after the
-latest sample.
+saturation. ``o_status[b].dc_i`` and ``dc_q`` show dc of the next sample,
+which is (A[n-1] + 2^14) >> 15 once sample n has been processed.
+
+Signal loss
+^^^^^^^^^^^
+
+The loop is a first-order high-pass filter with its corner at
+2^-k x 40.92 MHz / 2 pi. A fast loop takes away the low-frequency part of
+the C/A main lobe and bends the correlation peak. The table gives the drop of
+the best 1 ms cell of a C/A signal in the acquisition search against an ideal
+DC removal. It was computed in double precision through the sample path and
+acquisition models for the 48 dB-Hz peak-order stimulus (PRN 3, code phase
+1,011.4 chips) by ``dv/stats/order_loss.py``, which is run by hand and has
+no make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dc_shift
+     - Corner
+     - Loss of the best 1 ms cell
+   * - 4
+     - 407 kHz
+     - 5.45 dB
+   * - 6
+     - 102 kHz
+     - 1.45 dB
+   * - 10
+     - 6.4 kHz
+     - 0.03 dB
+
+We recommend dc_shift of at least 10 on any band that feeds acquisition or
+tracking. At 10 the loop still settles in about 1,000 samples (25 us), far
+faster than the DC of an RF chip drifts. Smaller values are for bring-up
+only. The statistical acquisition trials run at 10 and the tracking tests at
+12. The reset value of FE_CFG0 is 0, which leaves the loop off, so software
+must set dc_shift before it starts a search.
 
 Stuck and saturated bits
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -182,8 +240,10 @@ Counted in core cycles from ``o_smp_valid`` of the sample that ends a window:
 
    * - Result
      - Cycle
-   * - stuck, saturated, dc_i, dc_q
-     - 0 (stuck, saturated), 1 (dc)
+   * - stuck, saturated
+     - 0
+   * - dc_i, dc_q (dc of the next sample)
+     - 2
    * - hist
      - BLANK_LAT + 2
    * - agc_word
