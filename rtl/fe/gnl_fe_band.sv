@@ -1,8 +1,8 @@
 // Core-side front end of one band: DC removal, ADC health flags, input
 // histogram and AGC word. A sample enters with its raw codes and the low bits
-// of its SC, which fix the window boundaries. The histogram takes each sample
-// again when gnl_imit returns its blank decision, and publishes the window
-// from the passed samples, or from all of them when too many were blanked.
+// of its SC, which fix the window boundaries. The histogram and the DC loop
+// both wait for the blank decision of gnl_imit and leave blanked samples out,
+// the DC loop by applying each sample's update when the next sample enters.
 module gnl_fe_band
   import gnl_pkg::*;
 (
@@ -37,10 +37,34 @@ module gnl_fe_band
   assign stuck_end  = (i_sc_low & stuck_mask) == stuck_mask;
 
   // ------------------------------------------------------------------
+  // Blank decision
+  // ------------------------------------------------------------------
+  logic    late_valid;
+  adc_iq_t late_raw;
+  logic    late_end;
+
+  // Raw codes wait for the blank decision. They enter a cycle ahead of the
+  // registered sample output, hence the extra stage.
+  gnl_delay #(
+      .WIDTH(2 + CODE_W),
+      .DEPTH(BLANK_LAT + 1)
+  ) u_blank_wait (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({i_valid, i_raw, i_valid && hist_end}),
+      .o_q    ({late_valid, late_raw, late_end})
+  );
+
+  // ------------------------------------------------------------------
   // DC removal
   // ------------------------------------------------------------------
   logic signed [  SMP_W-1:0] x_i;
   logic signed [  SMP_W-1:0] x_q;
+  adc_iq_t                   prev_raw_r;
+  logic signed [  SMP_W-1:0] prev_x_i;
+  logic signed [  SMP_W-1:0] prev_x_q;
+  logic                      prev_blank_r;
+  logic                      prev_blank;
   logic signed [  ACC_W-1:0] acc_i_r;
   logic signed [  ACC_W-1:0] acc_q_r;
   logic signed [  SMP_W-1:0] dc_i;
@@ -49,15 +73,30 @@ module gnl_fe_band
   logic signed [  ACC_W-1:0] round_q;
   logic signed [ACC_W+1-1:0] diff_i_r;
   logic signed [ACC_W+1-1:0] diff_q_r;
-  logic                      update_r;
+  logic                      step_r;
+  logic                      step_blank_r;
 
-  assign x_i  = SMP_W'(signed'(i_raw.i)) <<< SMP_FRAC;
-  assign x_q  = SMP_W'(signed'(i_raw.q)) <<< SMP_FRAC;
+  assign x_i        = SMP_W'(signed'(i_raw.i)) <<< SMP_FRAC;
+  assign x_q        = SMP_W'(signed'(i_raw.q)) <<< SMP_FRAC;
+  assign prev_x_i   = SMP_W'(signed'(prev_raw_r.i)) <<< SMP_FRAC;
+  assign prev_x_q   = SMP_W'(signed'(prev_raw_r.q)) <<< SMP_FRAC;
+
+  // Blank decision of the previous sample. At a three-cycle gap it arrives
+  // in the same cycle as the next sample, so it is taken straight from the
+  // port then, and from the held copy at any longer gap.
+  assign prev_blank = late_valid ? i_blank : prev_blank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_blank_r <= 1'b0;
+    end else if (late_valid) begin
+      prev_blank_r <= i_blank;
+    end
+  end
 
   // The estimate is rounded, not truncated: a truncated one leaves every
   // sample half an LSB high, which a strong tone turns into a DC line about
-  // 10 dB below the noise that correlates like a weak signal. It is registered
-  // a cycle after the accumulator, which the three-cycle sample gap allows.
+  // 10 dB below the noise that correlates like a weak signal.
   localparam logic signed [ACC_W-1:0] DC_HALF = ACC_W'(1) <<< (DC_FRAC - 1);
 
   assign round_i = acc_i_r + DC_HALF;
@@ -73,20 +112,34 @@ module gnl_fe_band
     end
   end
 
+  // A sample enters the update of the sample before it, whose blank decision
+  // is back by then. The rounded estimate follows two cycles later, in time
+  // for the next sample at a three-cycle gap. After a reset the held sample is
+  // zero, so the first update adds nothing to the cleared estimate.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_raw_r   <= '0;
+      step_r       <= 1'b0;
+      step_blank_r <= 1'b0;
+    end else begin
+      step_r <= i_valid;
+      if (i_valid) begin
+        prev_raw_r   <= i_raw;
+        step_blank_r <= prev_blank;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_smp    <= '0;
       diff_i_r <= '0;
       diff_q_r <= '0;
-      update_r <= 1'b0;
-    end else begin
-      update_r <= i_valid;
-      if (i_valid) begin
-        o_smp.i  <= x_i - dc_i;
-        o_smp.q  <= x_q - dc_q;
-        diff_i_r <= ((ACC_W + 1)'(x_i) <<< DC_FRAC) - (ACC_W + 1)'(acc_i_r);
-        diff_q_r <= ((ACC_W + 1)'(x_q) <<< DC_FRAC) - (ACC_W + 1)'(acc_q_r);
-      end
+    end else if (i_valid) begin
+      o_smp.i  <= x_i - dc_i;
+      o_smp.q  <= x_q - dc_q;
+      diff_i_r <= ((ACC_W + 1)'(prev_x_i) <<< DC_FRAC) - (ACC_W + 1)'(acc_i_r);
+      diff_q_r <= ((ACC_W + 1)'(prev_x_q) <<< DC_FRAC) - (ACC_W + 1)'(acc_q_r);
     end
   end
 
@@ -95,7 +148,7 @@ module gnl_fe_band
     if (!i_rst_n || i_cfg.dc_shift == '0) begin
       acc_i_r <= '0;
       acc_q_r <= '0;
-    end else if (update_r) begin
+    end else if (step_r && !step_blank_r) begin
       acc_i_r <= acc_i_r + ACC_W'(diff_i_r >>> i_cfg.dc_shift);
       acc_q_r <= acc_q_r + ACC_W'(diff_q_r >>> i_cfg.dc_shift);
     end
@@ -145,29 +198,14 @@ module gnl_fe_band
   // ------------------------------------------------------------------
   // Histogram
   // ------------------------------------------------------------------
-  logic                                late_valid;
-  adc_iq_t                             late_raw;
-  logic                                late_end;
-  logic    [BIN_IDX_W-1:0]             bin_i;
-  logic    [BIN_IDX_W-1:0]             bin_q;
-  logic    [HIST_BINS-1:0][HIST_W-1:0] hist_pass_r;
-  logic    [HIST_BINS-1:0][HIST_W-1:0] hist_all_r;
-  logic    [HIST_BINS-1:0][HIST_W-1:0] hist_r;
-  logic    [   HIST_W-1:0]             blanked_r;
-  logic    [   HIST_W-1:0]             blank_limit_r;
-  logic                                window_done_r;
-
-  // Raw codes wait for the blank decision. They enter a cycle ahead of the
-  // registered sample output, hence the extra stage.
-  gnl_delay #(
-      .WIDTH(2 + CODE_W),
-      .DEPTH(BLANK_LAT + 1)
-  ) u_blank_wait (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    ({i_valid, i_raw, i_valid && hist_end}),
-      .o_q    ({late_valid, late_raw, late_end})
-  );
+  logic [BIN_IDX_W-1:0]             bin_i;
+  logic [BIN_IDX_W-1:0]             bin_q;
+  logic [HIST_BINS-1:0][HIST_W-1:0] hist_pass_r;
+  logic [HIST_BINS-1:0][HIST_W-1:0] hist_all_r;
+  logic [HIST_BINS-1:0][HIST_W-1:0] hist_r;
+  logic [   HIST_W-1:0]             blanked_r;
+  logic [   HIST_W-1:0]             blank_limit_r;
+  logic                             window_done_r;
 
   assign bin_i = late_raw.i[ADC_W-1] ? ~late_raw.i[BIN_IDX_W-1:0] : late_raw.i[BIN_IDX_W-1:0];
   assign bin_q = late_raw.q[ADC_W-1] ? ~late_raw.q[BIN_IDX_W-1:0] : late_raw.q[BIN_IDX_W-1:0];
@@ -297,6 +335,37 @@ module gnl_fe_band
   a_no_update_at_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_done_r |-> !late_valid)
   else $error("gnl_fe_band: histogram update collided with publishing");
+
+  // DC loop gating
+  logic decision_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decision_wait_r <= 1'b0;
+    end else if (i_valid) begin
+      decision_wait_r <= 1'b1;
+    end else if (late_valid) begin
+      decision_wait_r <= 1'b0;
+    end
+  end
+
+  a_dc_decision_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !decision_wait_r || late_valid)
+  else $error("gnl_fe_band: DC update before the blank decision of its sample");
+
+  a_dc_rounded_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !step_r && !$past(step_r))
+  else $error("gnl_fe_band: sample entered before the previous DC update was rounded");
+
+  logic dc_no_update;
+
+  assign dc_no_update = !(step_r && !step_blank_r) && i_cfg.dc_shift != '0;
+
+  a_dc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dc_no_update |=> $stable(
+      {acc_i_r, acc_q_r}
+  ))
+  else $error("gnl_fe_band: DC estimate moved without an update of a passed sample");
 `endif
 
 endmodule
