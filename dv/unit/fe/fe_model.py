@@ -6,6 +6,9 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import gnl_path  # noqa: E402
+
 HIST_MAX = 0xFFFF
 AGC_MAX = 0xFF
 DC_FRAC = 15
@@ -81,6 +84,9 @@ class Band:
     def __init__(self, cfg):
         self.cfg = cfg
         self.acc = [0, 0]
+        self.lagged = [0, 0]
+        self.unheld = [0, 0]
+        self.unheld_dc = []
         self.seen_one = 0
         self.seen_zero = 0
         self.sat = False
@@ -92,19 +98,24 @@ class Band:
                     "agc": [0, self.agc]}
         self.all_windows = 0
 
+    def output(self, code_i, code_q):
+        half = 1 << (DC_FRAC - 1)
+        return [code * 16 - ((self.lagged[comp] + half) >> DC_FRAC) for comp, code in enumerate((code_i, code_q))]
+
     def sample(self, sc, code_i, code_q, blank):
         cfg = self.cfg
-        out = []
+        half = 1 << (DC_FRAC - 1)
         for comp, code in enumerate((code_i, code_q)):
             x = code * 16
-            dc = (self.acc[comp] + (1 << (DC_FRAC - 1))) >> DC_FRAC
-            out.append(x - dc)
-            if cfg["dc_shift"] == 0:
-                self.acc[comp] = 0
-            else:
+            self.lagged[comp] = self.acc[comp]
+            if cfg["dc_shift"] and not blank:
                 self.acc[comp] += ((x << DC_FRAC) - self.acc[comp]) >> cfg["dc_shift"]
-        half = 1 << (DC_FRAC - 1)
-        self.seq["dc"].append(((self.acc[0] + half) >> DC_FRAC, (self.acc[1] + half) >> DC_FRAC))
+
+            # Loop without the hold, to show what the stimulus would move
+            if cfg["dc_shift"]:
+                self.unheld[comp] += ((x << DC_FRAC) - self.unheld[comp]) >> cfg["dc_shift"]
+        self.seq["dc"].append(tuple((a + half) >> DC_FRAC for a in self.lagged))
+        self.unheld_dc.append(tuple((a + half) >> DC_FRAC for a in self.unheld))
 
         bits = ((code_i & 0xF) << 4) | (code_q & 0xF)
         self.seen_one |= bits
@@ -141,7 +152,6 @@ class Band:
             self.hist_pass[:] = 0
             self.hist_all[:] = 0
             self.blanked = 0
-        return out
 
 
 def main():
@@ -160,13 +170,15 @@ def main():
     cfgs = []
     for band in range(2):
         cfg = dict(base)
-        cfg["dc_shift"] = base["dc_shift"] + band
+        cfg["dc_shift"] = (base["dc_shift"] + band) & 0xF
         cfg["agc_manual"] = base["agc_manual"] + band
         cfg["stuck_win_log2"] = base["stuck_win_log2"] - band
         cfgs.append(cfg)
     restarts = [int(r[1]) for r in evt if r[0] == "restart"]
     core_reset_cycles = sorted(int(r[1]) for r in evt if r[0] == "core_reset")
     final = [int(v) for v in next(r for r in evt if r[0] == "final_agc")[1:]]
+    blanker = next(([int(v) for v in r[1:]] for r in evt if r[0] == "blanker"), None)
+    settled = next((int(a.split("=")[1]) for a in sys.argv[1:] if a.startswith("--want-hold=")), None)
 
     # Core reset intervals as (first, last) cycle
     resets = []
@@ -257,6 +269,10 @@ def main():
         if len(epops) - len(eouts) not in (0, 1):
             chk.fail(f"epoch {epoch}: {len(epops)} pops but {len(eouts)} outputs")
         bands = [Band(cfgs[0]), Band(cfgs[1])]
+        blankers = None
+        if blanker:
+            cfg = dict(gnl_path.IMIT_OFF, blank_en=1, blank_thresh=blanker[0], blank_holdoff=blanker[1])
+            blankers = [gnl_path.Imit(cfg), gnl_path.Imit(cfg)]
         for n, row in enumerate(eouts):
             cycle, sc, y1i, y1q, y5i, y5q, tmark, lost, blank0, blank1 = row
             pcycle, word, plost, s = epops[n]
@@ -267,8 +283,16 @@ def main():
                 chk.fail(f"output at {cycle} is {cycle - pcycle} cycles after its pop")
             if n > 0 and cycle - eouts[n - 1][0] < 3:
                 chk.fail(f"outputs at {eouts[n - 1][0]} and {cycle} closer than three cycles")
-            exp1 = bands[0].sample(sc, codes[0], codes[1], blank0)
-            exp5 = bands[1].sample(sc, codes[2], codes[3], blank1) if en_l5 else [0, 0]
+            exp1 = bands[0].output(codes[0], codes[1])
+            exp5 = bands[1].output(codes[2], codes[3]) if en_l5 else [0, 0]
+            blanks = [blank0, blank1]
+            if blankers:
+                blanks = [blankers[0].step(*exp1)[2], blankers[1].step(*exp5)[2]]
+                if blanks[:1 + en_l5] != [blank0, blank1][:1 + en_l5]:
+                    chk.fail(f"SC {sc}: blank decisions {[blank0, blank1]}, blanker model {blanks}")
+            bands[0].sample(sc, codes[0], codes[1], blanks[0])
+            if en_l5:
+                bands[1].sample(sc, codes[2], codes[3], blanks[1])
             if [y1i, y1q] != exp1 or [y5i, y5q] != exp5:
                 chk.fail(f"SC {sc}: output {[y1i, y1q, y5i, y5q]}, model {exp1 + exp5}")
             if tmark != wmark or lost != plost:
@@ -302,6 +326,20 @@ def main():
                              f"{len(expected)}, first difference at {where}: "
                              f"{values[where] if where < len(values) else None} vs "
                              f"{expected[where] if where < len(expected) else None}")
+
+        # Pulses on a steady DC must leave the settled estimate alone
+        if settled is not None and len(eouts) > settled:
+            settle_cycle = eouts[settled][0]
+            for band in range(2 if en_l5 else 1):
+                seen = {(r[5], r[6]) for r in by_epoch_status.get(epoch, []) if r[1] == band and r[0] > settle_cycle}
+                unheld = set(bands[band].unheld_dc[settled:])
+                if len(seen) > 1:
+                    chk.fail(f"epoch {epoch} band {band}: dc status took {len(seen)} values after SC {settled}, "
+                             f"from {min(seen)} to {max(seen)}")
+                if len(unheld) < 2:
+                    chk.fail(f"epoch {epoch} band {band}: the pulses would not move a loop without the hold")
+                print(f"epoch {epoch} band {band}: dc after SC {settled} {sorted(seen)}, "
+                      f"a loop without the hold {min(unheld)} to {max(unheld)}")
 
     if marks_seen != marks_expected or marks_expected == 0:
         chk.fail(f"{marks_seen} time marks flagged, {marks_expected} expected")

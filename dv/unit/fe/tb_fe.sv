@@ -25,6 +25,12 @@ module tb_fe
   int unsigned                     sample_reset_at = 0;
   int unsigned                     stuck_mask = 8'h04;
   int unsigned                     mark_every = 777;
+  int unsigned                     pulse_period = 0;
+  int unsigned                     pulse_length = 41;
+  int unsigned                     pulse_code = 7;
+  int unsigned                     spread = 0;
+  int unsigned                     blank_thresh = 0;
+  int unsigned                     blank_holdoff = 4;
 
   logic                            sample_clk = 1'b0;
   logic                            core_clk = 1'b0;
@@ -91,6 +97,12 @@ module tb_fe
     void'($value$plusargs("sample_reset_at=%d", sample_reset_at));
     void'($value$plusargs("stuck_mask=%d", stuck_mask));
     void'($value$plusargs("mark_every=%d", mark_every));
+    void'($value$plusargs("pulse_period=%d", pulse_period));
+    void'($value$plusargs("pulse_length=%d", pulse_length));
+    void'($value$plusargs("pulse_code=%d", pulse_code));
+    void'($value$plusargs("spread=%d", spread));
+    void'($value$plusargs("blank_thresh=%d", blank_thresh));
+    void'($value$plusargs("blank_holdoff=%d", blank_holdoff));
     process::self().srandom(seed);
     for (int band = 0; band < NUM_BANDS; band++) begin
       cfg[band] = '0;
@@ -111,6 +123,7 @@ module tb_fe
     fd_evt = $fopen("evt.txt", "w");
     $fdisplay(fd_evt, "cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d", dc_shift, agc_en, agc_manual,
               agc_win_log2, agc_target, agc_step, blank_limit, stuck_win_log2, EN_L5);
+    if (blank_thresh != 0) $fdisplay(fd_evt, "blanker %0d %0d", blank_thresh, blank_holdoff);
     fork
       forever #(sample_period / 2) sample_clk = ~sample_clk;
       begin
@@ -132,13 +145,28 @@ module tb_fe
     return 4'(value);
   endfunction
 
+  function automatic logic signed [3:0] flat_code(int offset);
+    return 4'(offset + int'($urandom_range(2 * spread)) - int'(spread));
+  endfunction
+
   always @(negedge sample_clk) begin
-    l1.i <= adc_code(dc_offset[0]);
-    l1.q <= adc_code(dc_offset[1]);
-    l5.i <= adc_code(dc_offset[2]);
-    l5.q <= adc_code(dc_offset[3]);
-    // One L1 I bit sits stuck at zero for the first half of the run
-    if (sidx < samples / 2) l1.i <= adc_code(dc_offset[0]) & ~4'(stuck_mask);
+    if (pulse_period == 0) begin
+      l1.i <= adc_code(dc_offset[0]);
+      l1.q <= adc_code(dc_offset[1]);
+      l5.i <= adc_code(dc_offset[2]);
+      l5.q <= adc_code(dc_offset[3]);
+      // One L1 I bit sits stuck at zero for the first half of the run
+      if (sidx < samples / 2) l1.i <= adc_code(dc_offset[0]) & ~4'(stuck_mask);
+    end else if ((sidx % pulse_period) < pulse_length) begin
+      // Pulse at an end code on every component
+      l1 <= {4'(pulse_code), 4'(pulse_code)};
+      l5 <= {4'(pulse_code), 4'(pulse_code)};
+    end else begin
+      l1.i <= flat_code(dc_offset[0]);
+      l1.q <= flat_code(dc_offset[1]);
+      l5.i <= flat_code(dc_offset[2]);
+      l5.q <= flat_code(dc_offset[3]);
+    end
     mark <= (mark_every != 0) && ((sidx % mark_every) < 3) && (sidx > 20);
   end
 
@@ -162,13 +190,31 @@ module tb_fe
   logic [BLANK_LAT-1:0][NUM_BANDS-1:0] blank_line = '0;
   longint unsigned ccycle = 0;
   int unsigned out_count = 0;
+  int unsigned holdoff[NUM_BANDS] = '{default: 0};
+
+  // With blank_thresh set, the stand-in follows the blanker rule of gnl_imit on the output sample
+  function automatic bit over(iq_t smp);
+    int i = int'(smp.i);
+    int q = int'(smp.q);
+    return (i > int'(blank_thresh)) || (-i > int'(blank_thresh)) || (q > int'(blank_thresh))
+        || (-q > int'(blank_thresh));
+  endfunction
 
   always @(posedge core_clk) begin
     logic [NUM_BANDS-1:0] decision;
     bit storm;
+    bit trigger;
     storm = (storm_every != 0) && ((out_count / storm_every) % 4 == 1);
     for (int band = 0; band < NUM_BANDS; band++) begin
-      decision[band] = storm || ($urandom_range(99) < blank_pct);
+      if (blank_thresh != 0) begin
+        trigger = over(band == 0 ? smp_l1 : smp_l5);
+        decision[band] = trigger || (holdoff[band] != 0);
+        if (!core_rst_n) holdoff[band] = 0;
+        else if (smp_valid && trigger) holdoff[band] = blank_holdoff;
+        else if (smp_valid && holdoff[band] != 0) holdoff[band]--;
+      end else begin
+        decision[band] = storm || ($urandom_range(99) < blank_pct);
+      end
     end
     if (!core_rst_n) begin
       blank_valid_line <= '0;
