@@ -11,6 +11,7 @@ ROTATE_TABLE = [int(np.floor(24 * np.cos(2 * np.pi * (p + 0.5) / 32) + 0.5)) for
 CA_POLY_A = 0x204
 CA_POLY_B = 0x3A6
 CA_INIT_A = 0x3FF
+LFSR_STAGES = 14
 
 
 # Codes
@@ -23,8 +24,8 @@ def lfsr_code(cfg, count):
     a_count = 0
     t = 0
     for k in range(count):
-        out_a = (state_a >> (stages_a - 1)) & 1 if stages_a else 0
-        out_b = (state_b >> (stages_b - 1)) & 1 if stages_b else 0
+        out_a = lfsr_output(state_a, stages_a)
+        out_b = lfsr_output(state_b, stages_b)
         chips[k] = out_a ^ out_b ^ cfg["out_inv"]
 
         # Step, with the A early reset and the code wrap
@@ -42,6 +43,11 @@ def lfsr_code(cfg, count):
             state_a = step_lfsr(state_a, cfg["poly_a"], stages_a)
         state_b = step_lfsr(state_b, cfg["poly_b"], stages_b)
     return chips
+
+
+def lfsr_output(state, stages):
+    """Stage n of a register, 0 for a length of 0 or 15 because neither has that stage."""
+    return (state >> (stages - 1)) & 1 if 0 < stages <= LFSR_STAGES else 0
 
 
 def step_lfsr(state, poly, stages):
