@@ -103,6 +103,14 @@ A = 24,576, and the outputs are 48, 48, 47, 47 and so on. If the first of
 those samples is blanked, the first update comes one sample later and the
 outputs are 48, 48, 48, 47.
 
+Note that the loop holds for as long as every sample is blanked. The blanker
+decides on the DC-removed sample, so a band that starts with an ADC offset
+larger than the blank threshold and almost no noise (a component stuck at an
+end code, for example) can stay blanked with A at 0. The histogram has
+agc_blank_limit for this case, and the DC loop has no such escape. To avoid
+it, software enables the blanker only after the DC loop has settled, which
+takes about 2^(k+2) samples. The saturated flag is raised in the stuck case.
+
 The rule holds for any gap of three or more core cycles between samples, so
 a test at one sample every third cycle and the product at one every twelfth
 give the same outputs. The update of sample n waits for b[n], which arrives
