@@ -23,16 +23,44 @@ def sat(value, low, high):
 
 # Front end
 
+class DcLoop:
+    """DC loop of one component. The output of sample n subtracts the estimate after sample n-2."""
+
+    def __init__(self, shift):
+        self.shift = shift
+        self.acc = 0
+        self.lagged = 0
+
+    def output(self, code):
+        return 16 * int(code) - ((self.lagged + 2 ** 14) >> 15)
+
+    def update(self, code, blank):
+        self.lagged = self.acc
+        if self.shift and not blank:
+            self.acc += (16 * int(code) * 2 ** 15 - self.acc) >> self.shift
+
+
 def dc_removal(codes, shift):
     """DC-removed samples of one component, codes -8..7, 4 fractional bits out."""
-    acc = 0
+    loop = DcLoop(shift)
     out = np.empty(len(codes), dtype=np.int64)
     for n, code in enumerate(codes):
-        x = 16 * int(code)
-        out[n] = x - ((acc + 2 ** 14) >> 15)
-        if shift:
-            acc += (x * 2 ** 15 - acc) >> shift
+        out[n] = loop.output(code)
+        loop.update(code, 0)
     return out
+
+
+def dc_removal_blanked(ci, cq, shift, imit):
+    """DC removal of one band run sample by sample with its blanker, which decides on the DC-removed sample."""
+    loops = (DcLoop(shift), DcLoop(shift))
+    fe = np.empty((len(ci), 2), dtype=np.int64)
+    cleaned = np.empty((len(ci), 3), dtype=np.int64)
+    for n, (a, b) in enumerate(zip(ci, cq)):
+        fe[n] = loops[0].output(a), loops[1].output(b)
+        cleaned[n] = imit.step(int(fe[n, 0]), int(fe[n, 1]))
+        loops[0].update(a, cleaned[n, 2])
+        loops[1].update(b, cleaned[n, 2])
+    return fe, cleaned
 
 
 def time_marks(marks):
@@ -282,11 +310,14 @@ class SamplePath:
         for band_index, band in enumerate(bands):
             ci = codes[:, 2 * band_index]
             cq = codes[:, 2 * band_index + 1]
-            fe_i = dc_removal(ci, self.dc_shift[band_index])
-            fe_q = dc_removal(cq, self.dc_shift[band_index])
             imit = Imit(self.imit_cfg[band_index])
-            cleaned = imit.run(fe_i, fe_q)
-            out[f"{band}_fe"] = np.stack([fe_i, fe_q], axis=1)
+            if imit.cfg["blank_en"]:
+                fe, cleaned = dc_removal_blanked(ci, cq, self.dc_shift[band_index], imit)
+            else:
+                fe = np.stack([dc_removal(ci, self.dc_shift[band_index]),
+                               dc_removal(cq, self.dc_shift[band_index])], axis=1)
+                cleaned = imit.run(fe[:, 0], fe[:, 1])
+            out[f"{band}_fe"] = fe
             out[f"{band}_imit"] = cleaned
             out[f"{band}_imit_state"] = imit
         i, q, b = (out["l1_imit"][:, k] for k in range(3))
