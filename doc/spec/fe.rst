@@ -349,7 +349,7 @@ Verification
 The testbench (``dv/unit/fe/tb_fe.sv``) drives bell-shaped random codes with a
 DC offset, one L1 I bit stuck at 0 for the first half of the run, time marks
 every 777 sample edges, and a blanker stand-in that answers BLANK_LAT cycles
-after every sample. It logs the ADC inputs, the words the FIFO accepts and
+after every sample, at random or by the gnl_imit threshold rule. It logs the ADC inputs, the words the FIFO accepts and
 pops, every output sample and every status change. ``fe_model.py`` is written
 from this specification and checks that each accepted word equals the delayed
 input, that pops follow pushes except across a whole-FIFO reset, that the lost
@@ -378,3 +378,7 @@ AGC values for each core-reset epoch.
      - Twelve core cycles per sample, DC removal off, manual AGC.
    * - fe_l1_only
      - EN_L5 = 0, dc_shift = 15, windows of 2^15 samples.
+   * - fe_dc_pulses
+     - Pulses of 41 samples in every 410 at code 7 on a steady DC offset, with a stand-in blanker that follows the gnl_imit rule (threshold 70, hold-off 4) on the output samples, so the DC estimate must hold through every pulse.
+   * - fe_dc_pulses_noise
+     - As fe_dc_pulses with noise on the codes and a sample reset in mid-traffic.
