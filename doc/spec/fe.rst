@@ -141,7 +141,9 @@ the best 1 ms cell of a C/A signal in the acquisition search against an ideal
 DC removal. It was computed in double precision through the sample path and
 acquisition models for the 48 dB-Hz peak-order stimulus (PRN 3, code phase
 1,011.4 chips) by ``dv/stats/order_loss.py``, which is run by hand and has
-no make target.
+no make target. The script delays the estimate by one sample. With the
+two-sample delay above, the figures move by at most 0.04 dB (5.41 dB at
+k = 4).
 
 .. list-table::
    :header-rows: 1
