@@ -193,7 +193,7 @@ module tb_fe
   int unsigned holdoff[NUM_BANDS] = '{default: 0};
 
   // With blank_thresh set, the stand-in follows the blanker rule of gnl_imit on the output sample
-  function automatic bit over(iq_t smp);
+  function automatic bit over_threshold(iq_t smp);
     int i = int'(smp.i);
     int q = int'(smp.q);
     return (i > int'(blank_thresh)) || (-i > int'(blank_thresh)) || (q > int'(blank_thresh))
@@ -207,7 +207,7 @@ module tb_fe
     storm = (storm_every != 0) && ((out_count / storm_every) % 4 == 1);
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (blank_thresh != 0) begin
-        trigger = over(band == 0 ? smp_l1 : smp_l5);
+        trigger = over_threshold(band == 0 ? smp_l1 : smp_l5);
         decision[band] = trigger || (holdoff[band] != 0);
         if (!core_rst_n) holdoff[band] = 0;
         else if (smp_valid && trigger) holdoff[band] = blank_holdoff;
