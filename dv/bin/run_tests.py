@@ -183,22 +183,23 @@ def script(text):
     return [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in words]
 
 
-def verdict(test, work, log, rc, timeout, usage):
+def verdict(test, work, log, rc, timeout, usage, checked=True):
     """A test passes on exit 0 with TEST PASSED and no TEST FAILED, and then its check."""
     text = log.read_text()
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    if "check" in test and ok:
+    if "check" in test and ok and checked:
         ok = run(script(test["check"]), work, log, timeout, usage) == 0
     return ok
 
 
-def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False):
+def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False, checked=True,
+            timeout=None):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     log.write_text("")
-    env_timeout = int(test.get("timeout", "1200"))
+    env_timeout = timeout or int(test.get("timeout", "1200"))
 
     if "gen" in test:
         if run(script(test["gen"]), work, log, env_timeout, usage) != 0:
@@ -206,7 +207,7 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
 
     if sim_cmd:
         rc = run_other(test, work, log, env_timeout, sim_cmd, usage)
-        ok = verdict(test, work, log, rc, env_timeout, usage)
+        ok = verdict(test, work, log, rc, env_timeout, usage, checked)
         return ok, "" if ok else f"exit {rc}, see {log}"
 
     if not built:
@@ -227,7 +228,7 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
     if coverage:
         sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
     rc = run(sim, work, log, env_timeout, usage)
-    ok = verdict(test, work, log, rc, env_timeout, usage)
+    ok = verdict(test, work, log, rc, env_timeout, usage, checked)
     reason = "" if ok else f"exit {rc}, see {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
     return ok, reason
 
@@ -324,6 +325,9 @@ def main():
     parser.add_argument("--sim-cmd", default=os.environ.get("GNL_SIM_CMD"),
                         help="command template for another simulator, with {filelist} and {top}")
     parser.add_argument("--known-fail", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--no-check", action="store_true",
+                        help="stop after the simulation, for runs whose check needs another run's traces")
+    parser.add_argument("--timeout", type=int, help="wall-clock limit of every test, in seconds")
     args = parser.parse_args()
 
     tests = find_tests(args.tests, set(d.rstrip("/") for d in args.skip_dir),
@@ -390,7 +394,8 @@ def main():
         task = Task("test", test["name"], cores, cpu / cores,
                     lambda task, test=test: run_one(test, build_root, args.define, counted(test), task.usage,
                                                     args.sim_cmd, builds.get(task.waiting_for.key)
-                                                    if task.waiting_for else False))
+                                                    if task.waiting_for else False,
+                                                    not args.no_check, args.timeout))
         if not args.sim_cmd:
             build = build_tasks[build_key(test, args.define, counted(test))]
             task.waiting_for = build
