@@ -135,7 +135,7 @@ EQ_UNITS := $(PNR_UNITS)
 EQ_DIR = $(abspath $(BUILD_DIR))/synth-eq
 
 # Phony, so that make does not take synth-eq-top for a unit called top
-.PHONY: synth-eq synth-eq-top gates-synth gates-reset gates-acq pnr-table
+.PHONY: synth-eq synth-eq-top gates-synth gates-shell gates-reset gates-acq gates-acq-rtl gates-acq-netlist pnr-table
 
 synth-eq: $(addprefix synth-eq-,$(EQ_UNITS))
 
@@ -183,9 +183,11 @@ synth-eq-top-%:
 # the platform's cell models and the testbench's macro models. Its top module
 # is renamed so the testbench shell in dv/gates can take the RTL's name.
 GATES_DIR = $(abspath $(BUILD_DIR))/gates
+GATES_THREADS ?= 4
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
   $(ASAP7)/verilog/stdcell/empty.v
-GATES_SIM = $(POPPY) sim -nospecify --seed 1 $(ASAP7_CELL_MODELS) $(GATES_DIR)/gnl_top_netlist.v
+GATES_SIM = $(POPPY) sim -nospecify --seed 1 --threads $(GATES_THREADS) $(ASAP7_CELL_MODELS) \
+  $(GATES_DIR)/gnl_top_netlist.v
 
 gates-synth:
 	@command -v $(POPPY) >/dev/null || { echo "gates: $(POPPY) not found"; exit 1; }
@@ -195,6 +197,26 @@ gates-synth:
 	@$(call synth_summary,$(GATES_DIR))
 	@sed -E 's/^module $(TOP)\(/module $(TOP)_netlist(/' $(GATES_DIR)/synth/$(TOP).v > $(GATES_DIR)/gnl_top_netlist.v
 	@grep -q '^module $(TOP)_netlist(' $(GATES_DIR)/gnl_top_netlist.v || { echo "gates: netlist top not found"; exit 1; }
+
+# Shell check, ahead of the long runs. The shell must list the top testbench's
+# files and elaborate with it. The RTL top, renamed as the netlist's, stands in
+# for the netlist, so the check takes a minute and needs no synthesis.
+GATES_SHELL = $(GATES_DIR)/shell
+
+gates-shell:
+	@command -v $(POPPY) >/dev/null || { echo "gates: $(POPPY) not found"; exit 1; }
+	@rm -rf $(GATES_SHELL) && mkdir -p $(GATES_SHELL)
+	@grep -E '^[^-+].*\.sv$$' dv/tb/tb.f > $(GATES_SHELL)/tb_files.txt
+	@grep -E '^\.\./tb/.*\.sv$$' dv/gates/tb_gates.f | sed 's|^\.\./tb/||' > $(GATES_SHELL)/shell_files.txt
+	@diff $(GATES_SHELL)/tb_files.txt $(GATES_SHELL)/shell_files.txt \
+	  || { echo "gates-shell: dv/gates/tb_gates.f does not list the top testbench's files"; exit 1; }
+	@sed -E 's/^module $(TOP)$$/module $(TOP)_netlist/' rtl/top/$(TOP).sv > $(GATES_SHELL)/$(TOP)_netlist.sv
+	@grep -q '^module $(TOP)_netlist$$' $(GATES_SHELL)/$(TOP)_netlist.sv || { echo "gates-shell: RTL top not found"; exit 1; }
+	@grep -vE '^(-F pkg/pkg\.f|top/$(TOP)\.sv)$$' rtl/gnl.f | sed -E 's|^(-F )?|\1$(abspath rtl)/|' > $(GATES_SHELL)/rtl.f
+	@cd $(GATES_SHELL) && $(POPPY) sim --lint-only -F rtl.f $(TOP)_netlist.sv -F $(abspath dv/gates/tb_gates.f) \
+	  +define+GNL_ASAP7_MACROS $(GATES_ACQ_PARAMS) --top gnl_tb_top > elab.log 2>&1 \
+	  || { tail -20 $(GATES_SHELL)/elab.log; echo "gates-shell: the shell does not elaborate with the top testbench"; exit 1; }
+	@echo "gates-shell: the shell elaborates with the top testbench"
 
 # Every flop starts unknown; after both resets every control output must be known
 gates-reset:
@@ -206,25 +228,37 @@ gates-reset:
 	@grep -q '^TEST PASSED' $(GATES_DIR)/reset/sim.log && grep -qx 'exit 0' $(GATES_DIR)/reset/sim.log \
 	  || { echo "gates-reset: failed"; exit 1; }
 
-# The acquisition search on the netlist. The netlist keeps none of the
-# internal nets that the checker traces, so the RTL runs the same stimulus
-# first and its trace stands in; the checker then holds the netlist's ring
-# records to the transaction model.
+# The acquisition search on the netlist, from synthesis to the check. The RTL
+# run and the netlist run start together from the same test line, each in its
+# own folder. The netlist keeps none of the internal nets that the checker
+# traces, so the RTL's trace stands in, once both runs are shown to have had
+# the same stimulus and to have written the same ring records.
 GATES_ACQ_TEST := top_acq_search_full_macros
 GATES_ACQ_PARAMS := -GNUM_LANES=128 -GNUM_L1_CH=48 -GNUM_L5_CH=24
+GATES_ACQ_TIMEOUT := 14400
+GATES_ACQ_FILES := acq_config.json host.txt samples.txt records.txt
 
 gates-acq:
-	@test -f $(GATES_DIR)/gnl_top_netlist.v || { echo "gates: run make gates-synth first"; exit 1; }
-	@rm -rf $(GATES_DIR)/acq && mkdir -p $(GATES_DIR)/acq
-	$(PYTHON) dv/bin/run_tests.py --jobs 2 --build $(BUILD_DIR)/tests $(GATES_ACQ_TEST)
-	@cd $(BUILD_DIR)/tests/$(GATES_ACQ_TEST) && cp acq_config.json host.txt samples.txt $(GATES_DIR)/acq/
-	@cd $(GATES_DIR)/acq && $(GATES_SIM) -F $(abspath dv/gates/tb_gates.f) --top gnl_tb_top $(GATES_ACQ_PARAMS) \
-	  +TEST=script +SAMPLE_DIV=3 +MAX_CYCLES=6000000 > sim.log 2>&1; echo "exit $$?" >> sim.log
-	@tail -4 $(GATES_DIR)/acq/sim.log
-	@grep -q 'TEST PASSED' $(GATES_DIR)/acq/sim.log && ! grep -q 'TEST FAILED' $(GATES_DIR)/acq/sim.log \
-	  && grep -qx 'exit 0' $(GATES_DIR)/acq/sim.log || { echo "gates-acq: simulation failed"; exit 1; }
-	@cp $(BUILD_DIR)/tests/$(GATES_ACQ_TEST)/trace_acq.txt $(GATES_DIR)/acq/trace_acq.txt
-	@cd $(GATES_DIR)/acq && $(PYTHON) $(abspath dv/top/check_acq.py)
+	@rm -rf $(GATES_DIR)/rtl $(GATES_DIR)/netlist $(GATES_DIR)/acq
+	@$(MAKE) --no-print-directory gates-shell
+	@$(MAKE) --no-print-directory -j2 gates-acq-rtl gates-acq-netlist
+	@mkdir -p $(GATES_DIR)/acq
+	@for f in $(GATES_ACQ_FILES); do \
+	  cmp $(GATES_DIR)/rtl/$(GATES_ACQ_TEST)/$$f $(GATES_DIR)/netlist/$(GATES_ACQ_TEST)/$$f \
+	    || { echo "gates-acq: $$f differs between the RTL and the netlist"; exit 1; }; \
+	  cp $(GATES_DIR)/netlist/$(GATES_ACQ_TEST)/$$f $(GATES_DIR)/acq/; done
+	@grep -c '^ACQ ' $(GATES_DIR)/acq/records.txt | xargs echo "gates-acq: acquisition records, equal in both runs:"
+	@cp $(GATES_DIR)/rtl/$(GATES_ACQ_TEST)/trace_acq.txt $(GATES_DIR)/acq/
+	@cd $(GATES_DIR)/acq && $(PYTHON) $(abspath dv/top/check_acq.py) > check.log 2>&1; rc=$$?; cat check.log; \
+	  test $$rc -eq 0 || { echo "gates-acq: the netlist's records fail the check"; exit 1; }
+	@echo "gates-acq: passed"
+
+gates-acq-rtl:
+	@$(PYTHON) dv/bin/run_tests.py --jobs 2 --build $(GATES_DIR)/rtl $(GATES_ACQ_TEST)
+
+gates-acq-netlist: gates-synth
+	@$(PYTHON) dv/bin/run_tests.py --jobs 1 --no-check --timeout $(GATES_ACQ_TIMEOUT) --build $(GATES_DIR)/netlist \
+	  --sim-cmd '$(GATES_SIM) -F $(abspath dv/gates/tb_gates.f) --top {top}' $(GATES_ACQ_TEST)
 
 # Sign-off figures of every block that make pnr lays out, one line each
 pnr-table:
