@@ -62,7 +62,7 @@ include formal/formal.mk
 include tools/tools.mk
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(shell expr $(JOBS) / 2)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
 # The coverage report reads the counters that the last make test left, and
 # runs make test first when there are none. It fails on a figure that cannot be

@@ -45,7 +45,8 @@ def read_info(path):
     current = None
     for raw in path.read_text().splitlines():
         if raw.startswith("SF:"):
-            name = pathlib.Path(raw[3:])
+            # Builds name their sources from the repository root
+            name = ROOT / raw[3:]
             try:
                 name = name.resolve().relative_to(ROOT)
             except ValueError:

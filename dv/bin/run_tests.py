@@ -22,10 +22,13 @@ BUILD_TIMEOUT = 3600
 DEFAULT_BUILD_CPU = 60.0
 DEFAULT_TEST_CPU = 10.0
 
+# The generated C++ is compiled at -O1 instead of Verilator's -Os. The default
+# top-level testbench then compiled in half the CPU time (66 s against 138 s)
+# and ran top_acq_search no slower.
 VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_CORES),
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-    "--x-initial", "unique", "-O2",
+    "--x-initial", "unique", "-O2", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1",
 ]
 
 
@@ -131,10 +134,10 @@ def portable_flags(flags):
     return [f for f in shlex.split(flags) if f.startswith(("-G", "+define+", "-D"))]
 
 
-def run_other(test, work, log, timeout, template, usage):
+def run_other(test, work, log, timeout, template, usage, env=None):
     cmd = shlex.split(template.format(filelist=str(ROOT / test["filelist"]), top=test["top"]))
     cmd += portable_flags(test.get("vflags", "")) + shlex.split(test.get("plusargs", ""))
-    return run(cmd, work, log, timeout, usage)
+    return run(cmd, work, log, timeout, usage, env)
 
 
 def build_key(test, extra_defines, coverage):
@@ -168,13 +171,14 @@ def build_one(key, build_root, timeout, usage):
     work.mkdir(parents=True, exist_ok=True)
     log = work / "build.log"
     log.write_text("")
-    cmd = VERILATOR + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim",
-                       "-F", str(ROOT / filelist)]
+    # Sources are named from the repository root, so a mutant's copy generates
+    # the same C++ as the tree itself and compiles only what its fault changed
+    cmd = VERILATOR + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim", "-F", filelist]
     cmd += shlex.split(vflags)
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    return run(cmd, work, log, timeout, usage, build_env(build_root)) == 0
+    return run(cmd, ROOT, log, timeout, usage, build_env(build_root)) == 0
 
 
 def script(text):
@@ -183,17 +187,17 @@ def script(text):
     return [str(ROOT / w) if w.startswith(("dv/", "tests/")) else w for w in words]
 
 
-def verdict(test, work, log, rc, timeout, usage, checked=True):
+def verdict(test, work, log, rc, timeout, usage, checked=True, env=None):
     """A test passes on exit 0 with TEST PASSED and no TEST FAILED, and then its check."""
     text = log.read_text()
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     if "check" in test and ok and checked:
-        ok = run(script(test["check"]), work, log, timeout, usage) == 0
+        ok = run(script(test["check"]), work, log, timeout, usage, env) == 0
     return ok
 
 
 def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False, checked=True,
-            timeout=None):
+            timeout=None, cores=1):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
@@ -201,13 +205,16 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
     log.write_text("")
     env_timeout = timeout or int(test.get("timeout", "1200"))
 
+    # Trial scripts run as many simulations at once as the test holds cores
+    env = dict(os.environ, STATS_JOBS=str(cores), TRACK_JOBS=str(cores))
+
     if "gen" in test:
-        if run(script(test["gen"]), work, log, env_timeout, usage) != 0:
+        if run(script(test["gen"]), work, log, env_timeout, usage, env) != 0:
             return False, "generator failed"
 
     if sim_cmd:
-        rc = run_other(test, work, log, env_timeout, sim_cmd, usage)
-        ok = verdict(test, work, log, rc, env_timeout, usage, checked)
+        rc = run_other(test, work, log, env_timeout, sim_cmd, usage, env)
+        ok = verdict(test, work, log, rc, env_timeout, usage, checked, env)
         return ok, "" if ok else f"exit {rc}, see {log}"
 
     if not built:
@@ -227,8 +234,8 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
     sim = [str(binary)] + shlex.split(test.get("plusargs", ""))
     if coverage:
         sim += [f"+verilator+coverage+file+{work / 'coverage.dat'}"]
-    rc = run(sim, work, log, env_timeout, usage)
-    ok = verdict(test, work, log, rc, env_timeout, usage, checked)
+    rc = run(sim, work, log, env_timeout, usage, env)
+    ok = verdict(test, work, log, rc, env_timeout, usage, checked, env)
     reason = "" if ok else f"exit {rc}, see {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}"
     return ok, reason
 
@@ -312,7 +319,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*")
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--plain-dir", action="append", default=[],
@@ -382,20 +389,20 @@ def main():
         for key in sorted({build_key(t, args.define, counted(t)) for t in tests}):
             name = build_dir(build_root, key).name
             cpu = earlier.get(("build", name), DEFAULT_BUILD_CPU)
-            task = Task("build", name, BUILD_CORES, cpu / BUILD_CORES,
+            task = Task("build", name, min(BUILD_CORES, args.jobs), cpu / BUILD_CORES,
                         lambda task: build_one(task.key, build_root, BUILD_TIMEOUT, task.usage))
             task.key = key
             build_tasks[key] = task
             tasks.append(task)
 
     for test in tests:
-        cores = int(test.get("cores", "1"))
+        cores = max(1, min(int(test.get("cores", "1")), args.jobs))
         cpu = earlier.get(("test", test["name"]), float(test.get("cpu", DEFAULT_TEST_CPU)))
         task = Task("test", test["name"], cores, cpu / cores,
                     lambda task, test=test: run_one(test, build_root, args.define, counted(test), task.usage,
                                                     args.sim_cmd, builds.get(task.waiting_for.key)
                                                     if task.waiting_for else False,
-                                                    not args.no_check, args.timeout))
+                                                    not args.no_check, args.timeout, task.cores))
         if not args.sim_cmd:
             build = build_tasks[build_key(test, args.define, counted(test))]
             task.waiting_for = build

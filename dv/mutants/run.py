@@ -9,6 +9,7 @@ Rows of units listed in waived.tsv with a reason are reported but not counted.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -64,7 +65,9 @@ def run_mutant(row, build):
     tests = [t for t in row["tests"].split(",") if t]
     if not tests:
         return row["id"], "no-test", "no test named"
-    proc = subprocess.run([sys.executable, "dv/bin/run_tests.py", "--jobs", "2",
+    # Counters on, as in make test, so the copy's build differs from the
+    # tree's only where the fault is and the compiler cache serves the rest
+    proc = subprocess.run([sys.executable, "dv/bin/run_tests.py", "--jobs", "2", "--coverage",
                            "--build", str(work / "build"), *tests],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
@@ -89,7 +92,7 @@ def run_mutant(row, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
