@@ -22,13 +22,15 @@ BUILD_TIMEOUT = 3600
 DEFAULT_BUILD_CPU = 60.0
 DEFAULT_TEST_CPU = 10.0
 
-# The generated C++ is compiled at -O1 instead of Verilator's -Os. The default
-# top-level testbench then compiled in half the CPU time (66 s against 138 s)
-# and ran top_acq_search no slower.
+# The fast-path C++ is compiled at -O1 instead of Verilator's -Os. The
+# default top-level testbench then compiled in half the CPU time and ran
+# top_acq_search no slower. The slow path (construction and initial blocks)
+# keeps Verilator's unoptimized default, because gcc at -O1 spent over ten
+# minutes on one such file of the full-size testbench.
 VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_CORES),
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-    "--x-initial", "unique", "-O2", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1",
+    "--x-initial", "unique", "-O2", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 
 
