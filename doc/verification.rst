@@ -469,71 +469,116 @@ CI
 
 ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
 coverage``, ``make formal`` and ``make mutants`` and prints one closing line
-of passes and failures. The proofs, the tests and the mutants start together,
-each writing its own log that is printed when the step ends, and lint and elab
-run meanwhile. The proofs keep normal priority because they have time limits.
-The tests run at nice 5 and the mutants at nice 10, so the mutants mostly take
-the cores that the tests leave idle. ``make coverage`` follows ``make test``.
+of passes and failures. A CI machine may have as few as two cores, so the
+script sizes itself by ``nproc``. The proofs and the tests start together,
+each writing its own log that is printed when the step ends, and lint and
+elab run meanwhile. The proofs run one at a time for every two cores, and at
+most three at a time. They keep normal priority because they have time
+limits, and the tests run at nice 5. The mutants start when the tests have
+ended, so that each mutant's build finds the tests' build of the same
+testbench in the compiler cache, and ``make coverage`` runs beside them.
 
 ``dv/bin/run_tests.py`` runs the builds and the simulations in one pool of
-``--jobs`` cores. A build counts as two cores (make runs two compile jobs),
-and a test line can claim more with ``cores=``, as the statistics trials (3)
-and the tracking runs (2) do for their parallel simulations. A test starts as
+``--jobs`` cores, by default every core that the process may run on. A build
+counts as two cores (make runs two compile jobs), and a test line can claim
+more with ``cores=``, as the statistics trials (3) and the tracking runs (2)
+do for their parallel simulations. No task claims more cores than the pool
+has, and a test's scripts get its cores as ``STATS_JOBS`` and ``TRACK_JOBS``,
+so on two cores a trial runs two simulations at a time. A test starts as
 soon as its own testbench is built, and whenever a core is free the task with
 the longest chain of work behind it starts next, so the long trials and the
 full-size top-level builds begin first. Every run writes the wall and CPU
 seconds of each build and test to ``times.tsv`` in the build folder, and the
 next run takes its expected times from there. In a fresh build folder they
-come from the ``cpu=`` field of the long tests instead. Builds compile through
-ccache where it is installed, so Verilator's runtime library is compiled once
-rather than for each of the 46 builds, and a mutant's copy recompiles only the
-files that its fault changes.
+come from the ``cpu=`` field of the long tests instead.
+
+Builds compile through ccache where it is installed, so Verilator's runtime
+library is compiled once rather than for each of the 49 builds. Verilator
+runs from the repository root with the file lists named relative to it. The
+generated C++ then names every source the same way in the tree and in a
+mutant's copy, and a mutant's build compiles only the part that its fault
+changed. The mutant run builds with coverage counters for the same reason,
+so that its builds match those of ``make test``. In a trial with a warm
+cache the mutant M01 built tb_fe in 7.9 CPU seconds, against 31.7 for the
+first build.
+
+The fast-path C++ of every testbench is compiled at -O1 instead of
+Verilator's default -Os. On the default top-level testbench this halved the
+compile (66 against 138 CPU seconds), and ``top_acq_search`` then ran in 80
+CPU seconds against 83. At -O0 the same build took 35 CPU seconds, but
+top_smoke ran about six times slower, and -O3 did not speed up the
+interference trial harness (9.7 and 9.9 CPU seconds for one tone trial). The
+slow path (construction and initial blocks) stays unoptimized, as Verilator
+leaves it. At -O1 gcc spent over ten minutes on one slow-path file of the
+full-size top-level testbench. With that file unoptimized the whole
+testbench built with its counters in 122 CPU seconds on two cores, starting
+from an empty cache. These were single measurements on the loaded 8-core
+machine.
 
 The gnl_time unit testbench (tb_time) is compiled at -O0. Verilator puts its
 whole test sequence into one coroutine, and gcc took 636 CPU seconds for that
 one file at -Os and had not finished after 384 at -O1. At -O0 the whole build
 takes 73 to 86 CPU seconds, and its 20 tests took 34 to 39 in all.
 
-The figures below are CPU seconds from one ``make test`` at ``--jobs 4``,
-which started with an empty cache, and one ``make mutants`` at two mutants at
-a time that ran beside it with the same cache. Both ran on the 8-core machine
-while other work kept its load between 16 and 26.
-That ``make test`` took 55 minutes of wall time and gave 159 passes, no
-failure and the three known failures. ``make coverage`` on its databases gave
-97.0% of lines, 94.6% of branches and 26 of 26 cover points in 4 s, and
-``make mutants`` gave the same 30 verdicts as before in 303 s of wall time.
+The trials were left at their sizes. The detection, tone and pulse trials
+run the 100 seeded trials that their targets name. The tracking target pools
+twelve 300 ms runs from two streams of six channels, and each stream is one
+simulation of the whole harness, so one stream of its eight channels would
+give fewer than the ten runs needed. The 500 ms of tracking before each
+measured window is needed too (see the tracking results). The crossing rate
+uses two noise-only searches (261,888 cells) where one (130,944) would meet
+the 100,000 cells. Both run at a non-coherent length of 1 ms, so the second
+costs little.
 
-=============================================  ========
-Item                                           CPU s
-=============================================  ========
-``make test``, 46 builds                       2,093
-``make test``, 162 tests                       6,175
-stats_acq_pulse, stats_acq_tone                991, 962
-track_30dbhz, track_30dbhz_fll                 336, 328
-Full-size top-level build with macros          277
-loop_bn_30, loop_bn_35, loop_bn_45             231, 231, 226
-stats_acq_detect                               209
-``make mutants``, 30 builds and tests          482
-=============================================  ========
+Timing
+~~~~~~
 
-Two runs of ``.ci/run`` on a fresh clone were timed with this arrangement,
-on the 8-core machine while it also ran synthesis, layout and gate-level
-simulation. The first took 2,571 s (load average 14 to 29): 2,567 s for the
-tests, 1,250 s for the proofs and 1,109 s for the mutants, side by side. The
-second took 1,705 s (load average 9 to 12): 1,701 s for the tests, 604 s for
-the proofs and 418 s for the mutants, with 205 passes and no failure. It ran
-an earlier version of the stimulus change below (seed 39 for the order case,
-1.3 chips for the straddle case). The committed version replaced it after
-that run, and the two tests were run again on their own and pass. So the run meets the half-hour aim on this machine
-class even with other work beside it.
+One run of ``.ci/run`` on a fresh clone of the release, before these
+changes, took 2,270 s on the 8-core machine. Its tests took 11,632 CPU
+seconds and its 49 builds 3,238. The proofs ran three at a time for 763 s
+and the mutants four at a time for 496 s. Its commit and the machine's load
+were not recorded.
 
-The first run failed two top-level tests whose stimulus no longer reached its
-case once the FIFO's new restart handshake moved the first sample's SC from
-117 to 106: ``top_acq_straddle`` (the peak fell at bin 2043, just outside the
-millisecond boundary) and ``top_acq_order`` (the model's peak slots were
-already in order). The straddle signal now starts at 2.6 chips instead of 2.3
-and the order signal at 1,009.9 chips instead of 1,010.4, and both reach
-their case again with the first sample at SC 106 or at SC 117.
+The runs below used a fresh clone, as CI runs it (``CI=true``, an empty
+``HOME``, no standard input), pinned to two cores with ``taskset -c 0,1`` on
+the 8-core machine while other work ran on all eight cores. Each run was
+given priority over that work on its two cores (nice -10 for the script and
+-5 for its tests), the first from its twentieth minute on.
+
+=========================  ===========================  ===========================
+Item                       Earlier figure               Commit 0cea586, 2 cores
+=========================  ===========================  ===========================
+``make formal``            763 s, three at a time       1,114 s, one at a time
+                           (the release run above)      (19 passes, 1 known)
+stats_acq_pulse            991 CPU s (``cpu=``)         1,056 CPU s
+stats_acq_tone             962 CPU s (``cpu=``)         926 CPU s
+loop_bn_30, 35, 45         231, 231, 226 CPU s          270, 312, 300 CPU s
+top_acq_cap_timeout        280 CPU s (``cpu=``)         418 CPU s
+=========================  ===========================  ===========================
+
+The run at commit 0cea586 (load average 10 to 24) was stopped after 77
+minutes. lint and elab had passed and the proofs had ended as above, and
+every test that had ended had passed, but the full-size top-level testbench
+had then been compiling one slow-path file at -O1 for over ten minutes with
+the second core idle. Commit 7dc986d leaves the slow path unoptimized.
+
+The second run, at commit 7dc986d, started at a load average of about 16.
+Its proofs passed in 953 s one at a time, with the same known failure. It had
+not ended when this page was last changed, so its time is not given.
+
+These are CPU seconds on a loaded machine, and several are above the
+``cpu=`` figures of the same tests from earlier runs. No two-core run has yet
+gone from start to end, so whether ``.ci/run`` meets the 90-minute aim on two
+cores, or the two-hour limit, is not shown.
+
+A CI run of the release failed two top-level tests whose stimulus no longer
+reached its case once the FIFO's new restart handshake moved the first
+sample's SC from 117 to 106: ``top_acq_straddle`` (the peak fell at bin 2043,
+just outside the millisecond boundary) and ``top_acq_order`` (the model's
+peak slots were already in order). The straddle signal now starts at 2.6
+chips instead of 2.3 and the order signal at 1,009.9 chips instead of
+1,010.4, and both reach their case again with the first sample at SC 106 or
+at SC 117.
 
 Second simulator
 ----------------
