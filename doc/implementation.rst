@@ -8,11 +8,11 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-Every figure in the synthesis, equivalence, layout and gate-level tables and
-results below was measured on the RTL of this release, as of commit 693ffe4.
-The acquisition search on gates used the testbench shell of ``dv/gates`` as
-of commit d499da5, because the top testbench had moved on from the shell at
-693ffe4 (see Gate level).
+Every figure in the synthesis, equivalence and layout tables and results
+below, and the gate-level reset check, was measured on the RTL of this
+release, as of commit 693ffe4. The acquisition search on gates was run by
+``make gates-acq`` at commit b69d145, whose RTL differs from 693ffe4 only by
+three unused constants of the register package.
 
 Constraints
 -----------
@@ -394,24 +394,35 @@ AGC words. It passes on the netlist of this release. In an earlier run with the 
 never asserted the same check failed, so it does see unknown values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
-size, as ``top_acq_search_full_macros``) on the netlist. The netlist keeps
-none of the internal nets that the checker traces, so the RTL runs the same
-stimulus first and its trace stands in, and the checker then holds the
-netlist's ring records to the transaction model's results. At 693ffe4
-the target cannot run as it stands. The top testbench now sets
-``CORE_MS_CYCLES``, instantiates its cover points and probes several new
-internal nets, and the shell in ``dv/gates`` at 693ffe4 has none of them, so
-the netlist simulation stops at elaboration. Commit d499da5 brings the shell
-up to date.
+size, as ``top_acq_search_full_macros``) on the netlist, from synthesis to
+the check. It first elaborates the shell of ``dv/gates`` with the top
+testbench (``make gates-shell``), with the RTL top renamed to stand in for
+the netlist, so a probe or a file that the shell lacks stops the target
+within a minute rather than after synthesis. It then synthesizes the netlist
+and runs the RTL and the netlist from the same test line, the netlist as soon
+as synthesis ends. The netlist keeps none of the internal nets that the
+checker traces. The target therefore requires the stimulus files and the ring
+records of the two runs to be equal byte for byte, and then gives the RTL's
+trace and the netlist's records to the checker, which holds them to the
+transaction model's results.
 
-With that shell the search passes on the netlist of this release. Its steps were the
-target's own commands, run by hand, with the netlist run started next to the
-RTL run instead of after it and allowed four threads. The stimulus files of
-the two runs are equal byte for byte. The netlist wrote the capture and the
-verified search record, both equal byte for byte to the RTL's, and the
-checker found the model's peak (code bin 596, Doppler bin 2) with no problem.
-The netlist took 87 minutes for the 874,784 samples of the search on a loaded
-machine, between about 2,800 and 16,000 samples a minute.
+One run of the target at commit b69d145, with four simulator threads, at nice
+10 for its first 84 minutes and nice 5 after that, on the 8-core machine with
+a load average of 9 to 24 from other work, gave these results.
+
+==========================  ===================================================
+Step                        Result
+==========================  ===================================================
+Shell check                 elaborates with the top testbench
+Synthesis                   340,074 cells, clock met by 42 ps (estimate)
+RTL run                     passed, 215 CPU s to build and 87 CPU s to run
+Netlist run                 passed, 874,784 samples in 119 minutes (5,974 CPU s)
+Stimulus and ring records   equal byte for byte (captured and verified records)
+Check                       no problem, peak at code bin 596, Doppler bin 2, as
+                            the double-precision model's
+==========================  ===================================================
+
+The whole target took 120 minutes of wall time and passed.
 
 What was not run
 ----------------
