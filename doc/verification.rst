@@ -563,8 +563,9 @@ had then been compiling one slow-path file at -O1 for over ten minutes with
 the second core idle. Commit 7dc986d leaves the slow path unoptimized.
 
 The second run, at commit 7dc986d, started at a load average of about 16.
-Its proofs passed in 953 s one at a time, with the same known failure. It had
-not ended when this page was last changed, so its time is not given.
+Its proofs passed in 953 s one at a time, with the same known failure, and
+stats_acq_pulse passed in 1,099 s and 1,109 CPU seconds. It had not ended
+when this page was last changed, so its time is not given.
 
 These are CPU seconds on a loaded machine, and several are above the
 ``cpu=`` figures of the same tests from earlier runs. No two-core run has yet
