@@ -15,7 +15,7 @@ BUILDS := default l1only
 PARAMS_default :=
 PARAMS_l1only := -GEN_L5=0 -GEN_MPMON=0
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-trials elab coverage formal mutants synth pnr clean help
+.PHONY: all lint lint-verilator lint-slang test test-long test-unit test-top test-trials elab coverage formal mutants synth pnr clean help
 
 all: lint test elab
 
@@ -25,6 +25,7 @@ help:
 	@echo "make elab      structural checks of both builds after elaboration"
 	@echo "make coverage  line, branch and cover-point coverage of the last make test"
 	@echo "make test-trials  the statistical and tracking trials alone"
+	@echo "make test-long the top-level tests left out of make test"
 	@echo "make formal    SymbiYosys proofs at 4 lanes and 3 channels"
 	@echo "make mutants   the mutant table against its tests"
 	@echo "make synth     full-size synthesis and timing"
@@ -47,9 +48,17 @@ lint-slang-%:
 # tracking trials simulate seconds of signal at full size and run without them.
 TRIAL_DIRS := dv/stats dv/track
 
+# The seeded L5 tests simulate a second of signal at the top level and take
+# over an hour of CPU each, so CI leaves them to make test-long
+LONG_DIRS := dv/top/long
+
 test:
 	$(PYTHON) dv/bin/run_tests.py --coverage $(addprefix --plain-dir ,$(TRIAL_DIRS)) \
-	  --jobs $(JOBS) --build $(BUILD_DIR)/tests
+	  $(addprefix --skip-dir ,$(LONG_DIRS)) --jobs $(JOBS) --build $(BUILD_DIR)/tests
+
+test-long:
+	$(PYTHON) dv/bin/run_tests.py --coverage --jobs $(JOBS) --build $(BUILD_DIR)/tests \
+	  $(addprefix --only-dir ,$(LONG_DIRS))
 
 test-%:
 	$(PYTHON) dv/bin/run_tests.py --coverage $(addprefix --plain-dir ,$(TRIAL_DIRS)) \
