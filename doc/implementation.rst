@@ -8,11 +8,13 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-Every figure in the synthesis, equivalence and layout tables and results
-below, and the gate-level reset check, was measured on the RTL of this
-release, as of commit 693ffe4. The acquisition search on gates was run by
-``make gates-acq`` at commit b69d145, whose RTL differs from 693ffe4 only by
-three unused constants of the register package.
+The full-size synthesis and the layout were measured on the RTL of release
+1.1. Nine units were laid out at commit 1ed8f65, whose RTL differs from the
+release only in gnl_fe. gnl_fe and the full-size synthesis ran at commit
+e7ba8ae, whose RTL is that of the release. The acquisition
+search on gates was run by ``make gates-acq`` at commit b69d145, on the RTL
+of release 1.0 apart from three unused constants of the register package,
+and it was not repeated on release 1.1.
 
 Constraints
 -----------
@@ -219,20 +221,23 @@ Measured with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 340,074
-     - 81,090
-     - 112,156
-     - +42
-     - 55 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 36 fakeregfile_128x64
+     - 340,025
+     - 81,068
+     - 113,546
+     - +99
+     - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 36 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 324,111
-     - 81,643
-     - 104,536
-     - +30
-     - 47 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 32 fakeregfile_64x64
+     - 322,618
+     - 81,675
+     - 105,566
+     - +43
+     - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 32 fakeregfile_64x64
 
-In both builds the latest path runs inside the tracking datapath
-(``u_trk.u_dp.s2_r`` to ``u_trk.u_dp.ctl_r``).
+The latest path runs through the loop engine's divider in the default build
+(``u_loop.u_core.u_div.div_r`` to ``rem_r``) and through a notch of the L1
+mitigation in the L1-only build (``frame_r`` to ``cz_r``). The loop state
+now holds 48 words a channel, which adds four fakeram7_128x64 tiles to the
+default build and three to the L1-only build.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
@@ -278,10 +283,10 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - Equivalence
      - Macros
    * - gnl_fe
-     - 11,077
-     - 3,109
-     - 259 / 41
-     - 732 / 10
+     - 11,144
+     - 3,136
+     - 224 / 46
+     - 714 / 11
      - clean
      - equal
      - none
@@ -302,18 +307,18 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - equal
      - none
    * - gnl_code
-     - 17,572
+     - 17,475
      - 40,082
-     - 39 / 54
-     - 206 / 10
+     - 266 / 55
+     - 313 / 5
      - clean
      - equal
      - 2 fakeram7_2048x39
    * - gnl_acq
-     - 35,785
-     - 49,197
-     - 158 / 44
-     - 717 / 9
+     - 33,548
+     - 49,174
+     - 217 / 44
+     - 741 / 9
      - clean
      - equal
      - 5 fakeram7_256x256, 8 fakeram7_128x64
@@ -326,34 +331,34 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - equal
      - 1 fakeram7_256x256
    * - gnl_det
-     - 49,335
-     - 13,385
-     - 106 / 36
-     - 682 / 7
+     - 49,476
+     - 13,373
+     - 124 / 36
+     - 690 / 8
      - clean
      - equal
      - none
    * - gnl_trk
-     - 88,160
-     - 30,460
-     - 110 / 36
-     - 539 / 7
+     - 88,159
+     - 30,451
+     - 162 / 34
+     - 501 / 8
      - clean
      - equal
      - 15 fakeregfile_32x46
    * - gnl_loop
-     - 53,634
-     - 16,138
-     - 25 / 41
-     - 233 / 9
+     - 51,940
+     - 16,317
+     - 56 / 40
+     - 232 / 4
      - clean
      - equal
      - 3 fakeram7_128x64
    * - gnl_time
-     - 85,760
-     - 22,012
-     - 22 / 46
-     - 247 / 10
+     - 87,979
+     - 22,140
+     - 104 / 44
+     - 237 / 8
      - clean
      - equal
      - 1 fakeram7_256x32
@@ -363,8 +368,8 @@ core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
 Each figure comes from ``make pnr`` (``make pnr-table`` prints the table),
-and every unit meets every target. gnl_time has the least setup slack at the
-slow corner (22 ps), followed by gnl_loop (25 ps) and gnl_code (39 ps).
+and every unit meets every target. gnl_loop has the least setup slack at the
+slow corner (56 ps), followed by gnl_imit (72 ps) and gnl_time (104 ps).
 
 Note that gnl_time still needs far more hold buffers than the other units:
 about 13,300 after clock tree synthesis and 5,600 more after global routing.
