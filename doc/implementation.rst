@@ -11,7 +11,9 @@ tools behind each target are listed in ``tools/README.rst``.
 The full-size synthesis and the layout were measured on the RTL of release
 1.1. Nine units were laid out at commit 1ed8f65, whose RTL differs from the
 release only in gnl_fe. gnl_fe and the full-size synthesis ran at commit
-e7ba8ae, whose RTL is that of the release. The acquisition
+e7ba8ae, whose RTL is that of the release, and so did ``make synth-eq`` and
+the gate-level reset check (``make gates-synth``, ``make gates-reset``).
+``make synth-eq-top`` was not repeated. The acquisition
 search on gates was run by ``make gates-acq`` at commit b69d145, on the RTL
 of release 1.0 apart from three unused constants of the register package,
 and it was not repeated on release 1.1.
@@ -138,9 +140,9 @@ met unit shows little slack.
      - Slack (ps)
      - Equivalence
    * - gnl_fe
-     - 9,046
-     - 2,002
-     - 1,253
+     - 9,075
+     - 2,022
+     - 1,261
      - +1
      - equal
    * - gnl_imit
@@ -156,16 +158,16 @@ met unit shows little slack.
      - +177
      - equal
    * - gnl_code
-     - 18,972
+     - 19,248
      - 5,019
-     - 10,018
-     - +9
+     - 10,056
+     - +15
      - equal
    * - gnl_acq
-     - 36,923
+     - 36,788
      - 8,706
-     - 30,185
-     - +15
+     - 30,175
+     - +1
      - equal
    * - gnl_dfft
      - 52,724
@@ -174,35 +176,35 @@ met unit shows little slack.
      - +91
      - equal
    * - gnl_det
-     - 33,396
-     - 10,347
-     - 5,388
-     - 0
+     - 33,629
+     - 10,328
+     - 5,385
+     - +6
      - equal
    * - gnl_trk
-     - 51,422
+     - 51,409
      - 14,422
-     - 14,842
-     - +45
+     - 14,838
+     - +61
      - equal
    * - gnl_loop
-     - 35,566
-     - 6,668
-     - 14,015
-     - +9
+     - 36,096
+     - 6,666
+     - 15,432
+     - +1
      - equal
    * - gnl_time
-     - 54,117
-     - 14,296
-     - 11,037
-     - -6
+     - 57,274
+     - 14,306
+     - 11,080
+     - +90
      - equal
 
-gnl_time misses the clock on its own by 6 ps, on the path from
-``i_ch_enabled`` to ``o_ccfg_we``. That path runs from port to port, through
-the 72-way pick of the channel's enable bit, so the unit constraints leave it
-only 20% of the period. The same logic meets the clock in the whole design
-(below) and at the layout size of 8 channels.
+Every unit meets the clock on its own. gnl_time used to miss it by 6 ps on
+a path from ``i_ch_enabled`` to ``o_ccfg_we``, which ran from port to port
+through the 72-way pick of the channel's enable bit, so the unit constraints
+left it only 20% of the period. ``o_ccfg_we`` now comes from a registered
+copy of that bit.
 
 Full-size synthesis
 -------------------
