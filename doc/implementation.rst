@@ -11,9 +11,9 @@ tools behind each target are listed in ``tools/README.rst``.
 The full-size synthesis and the layout were measured on the RTL of release
 1.1. Nine units were laid out at commit 1ed8f65, whose RTL differs from the
 release only in gnl_fe. gnl_fe and the full-size synthesis ran at commit
-e7ba8ae, whose RTL is that of the release, and so did ``make synth-eq`` and
-the gate-level reset check (``make gates-synth``, ``make gates-reset``).
-``make synth-eq-top`` was not repeated. The acquisition
+e7ba8ae, whose RTL is that of the release, and so did ``make synth-eq``,
+``make synth-eq-top`` and the gate-level reset check (``make gates-synth``,
+``make gates-reset``). The acquisition
 search on gates was run by ``make gates-acq`` at commit b69d145, on the RTL
 of release 1.0 apart from three unused constants of the register package,
 and it was not repeated on release 1.1.
