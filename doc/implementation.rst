@@ -13,10 +13,10 @@ The full-size synthesis and the layout were measured on the RTL of release
 release only in gnl_fe. gnl_fe and the full-size synthesis ran at commit
 e7ba8ae, whose RTL is that of the release, and so did ``make synth-eq``,
 ``make synth-eq-top`` and the gate-level reset check (``make gates-synth``,
-``make gates-reset``). The acquisition
-search on gates was run by ``make gates-acq`` at commit b69d145, on the RTL
-of release 1.0 apart from three unused constants of the register package,
-and it was not repeated on release 1.1.
+``make gates-reset``). The acquisition search on gates was run by
+``make gates-acq`` at commit b69d145, on the RTL of release 1.0 apart from
+three unused constants of the register package, and it was not repeated on
+release 1.1.
 
 Constraints
 -----------
@@ -243,7 +243,7 @@ default build and three to the L1-only build.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. The macros (107 in the default build, 94 in the L1-only
+RTL in one proof. The macros (111 in the default build, 97 in the L1-only
 build) are compared at their pins. The proof runs with both clocks, so
 glitches on clocks and resets and the clock-domain crossings are not checked,
 and values the RTL leaves unknown (an out-of-range index, a read of an
