@@ -73,18 +73,21 @@ def read_pops(name):
 
 
 def raw_codes(fe, shift):
-    """ADC codes from DC-removed samples, running the estimate forward from zero."""
+    """ADC codes from DC-removed samples, running the estimate forward from zero.
+    Sample n has the estimate after sample n-2 taken off."""
     codes = np.zeros_like(fe)
     bad = []
     for column in range(fe.shape[1]):
         acc = 0
+        lagged = 0
         for n, y in enumerate(fe[:, column].tolist()):
-            dc = (acc + (1 << 14)) >> 15
+            dc = (lagged + (1 << 14)) >> 15
             x = y + dc
             if x % 16 or not -128 <= x <= 112:
                 bad.append(n)
                 x = max(-128, min(112, x - x % 16))
             codes[n, column] = x // 16
+            lagged = acc
             if shift:
                 acc += (x * (1 << 15) - acc) >> shift
     return codes, sorted(set(bad))
