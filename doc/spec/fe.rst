@@ -141,9 +141,7 @@ the best 1 ms cell of a C/A signal in the acquisition search against an ideal
 DC removal. It was computed in double precision through the sample path and
 acquisition models for the 48 dB-Hz peak-order stimulus (PRN 3, code phase
 1,011.4 chips) by ``dv/stats/order_loss.py``, which is run by hand and has
-no make target. The script delays the estimate by one sample. With the
-two-sample delay above, the figures move by at most 0.04 dB (5.41 dB at
-k = 4).
+no make target. The script delays the estimate by two samples, as above.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +151,7 @@ k = 4).
      - Loss of the best 1 ms cell
    * - 4
      - 407 kHz
-     - 5.45 dB
+     - 5.41 dB
    * - 6
      - 102 kHz
      - 1.45 dB

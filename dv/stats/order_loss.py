@@ -72,8 +72,10 @@ def dc_loop_loss(dc_shift, code=1010.4):
         def loop(x):
             if shift == 0:
                 return x
+            # Sample n takes off the estimate after sample n-2. The stimulus has no
+            # pulses, so the loop never holds on a blanked sample here.
             gain = 2.0 ** -shift
-            return x - lfilter([0, gain], [1, gain - 1], x)
+            return x - lfilter([0, 0, gain], [1, gain - 1], x)
         s = loop(signal)[40920:].reshape(-1, 20).sum(axis=1)
         n = loop(noise)[40920:].reshape(-1, 20).sum(axis=1)
         cells = st.ms_cells(s[:2046], replica)
