@@ -282,28 +282,31 @@ Misses of the peak-order stimulus at 48 dB-Hz
 
 The top-level peak-order stimulus (C/A PRN 3 at 48 dB-Hz and -1,700 Hz,
 midway between Doppler bins -3 and -4, no data bits, 8 lanes, NC = 1, two
-of three 1 ms tests at alpha = 4.5) ended NOT_FOUND in some probe runs. We
-ran those cases through the bit-exact sample path and search models. The
+of three 1 ms tests at alpha = 4.5) ended NOT_FOUND in some probe runs while
+the top-level acquisition tests programmed the DC loop with ``dc_shift`` = 4.
+We ran those cases through the bit-exact sample path and search models. The
 path model, fed with the sample file from SC 106 on (where the testbench
 puts it), gives the traced snapshot of ``top_acq_order`` word for word, and
 the three tests below compare the RTL with the model bit for bit, so the
 model runs stand for the RTL.
 
-The signal is lost ahead of the acquisition engine. The top-level
-acquisition tests program the DC loop with ``dc_shift`` = 4, and the loop is
-a first-order high-pass with its corner at 2^-k x 40.92 MHz / 2 pi, 407 kHz
+The signal is lost ahead of the acquisition engine. The DC loop is a
+first-order high-pass with its corner at 2^-k x 40.92 MHz / 2 pi, 407 kHz
 at k = 4. That takes the low-frequency part of the C/A main lobe away and
-distorts the correlation peak. In double precision the best 1 ms cell of
-this signal falls from 39 to 11.2 times the noise mean, a loss of 5.5 dB
-(1.5 dB at k = 6, 0.03 dB at k = 10, the setting of the statistical trials).
-The half-bin Doppler and quarter-chip code losses alone would leave about
-28. A cell near 11 times the noise mean
-is level with the largest of 130,944 noise cells (about 12), so at NC = 1
-the largest cell is often noise, or a weak bin of the spread peak that then
-fails its tests (see Signal loss in the tests in the detection
-specification). No data bit is involved, since the stimulus has none, and no
-fault either: the model follows the specifications and the RTL equals the
-model.
+distorts the correlation peak. In double precision, with the estimate
+delayed by two samples as in the front end, the best 1 ms cell of this
+signal falls from 39 to 11.3 times the noise mean at k = 4, a loss of 5.4 dB
+(1.45 dB at k = 6 and 0.03 dB at k = 10). The half-bin Doppler and
+quarter-chip code losses alone would leave about 28. A cell near 11 times
+the noise mean is level with the largest of 130,944 noise cells (about 12),
+so at NC = 1 the largest cell is often noise, or a weak bin of the spread
+peak that then fails its tests (see Signal loss in the tests in the
+detection specification). No data bit is involved, since the stimulus has
+none, and no fault either.
+
+The acquisition tests now run the loop at ``dc_shift`` = 10, the setting the
+front-end specification recommends, and there none of the seeds below
+misses. The dc_shift = 4 column is kept to show the size of the effect.
 
 .. list-table::
    :header-rows: 1
@@ -313,8 +316,8 @@ model.
      - dc_shift = 10
      - Test
    * - 38, 1,011.4 chips
-     - NOT_FOUND. Bin 2,015 is listed first, its tests average 4.7 floors
-       against R = 4.5, and one of three crosses
+     - NOT_FOUND. Bin 2,015 is listed first, its tests average 4.5 floors
+       against R = 4.5, and one of six tests over two peaks crosses
      - VERIFIED, 3 of 3
      - top_acq_order48_s38
    * - 43, 1,010.4 chips
@@ -322,27 +325,23 @@ model.
      - VERIFIED, 3 of 3
      - top_acq_order48_s43
    * - 42, 1,010.4 chips
-     - VERIFIED on its second peak (bin 2,014), so this probe does not
-       miss on this RTL
+     - VERIFIED on its second peak (bin 2,014), 3 of 6
      - VERIFIED, 3 of 3
      - top_acq_order48_s42
    * - 100 to 115, 1,010.4 chips
      - 16 of 16 VERIFIED, two on their second peak
-     - not run
+     - 16 of 16 VERIFIED
      - none, model only (``dv/stats/order_loss.py``)
    * - 100 to 115, 1,011.4 chips
-     - 12 of 16 VERIFIED, 4 NOT_FOUND
+     - 13 of 16 VERIFIED, 3 NOT_FOUND
      - 16 of 16 VERIFIED
      - none, model only (``dv/stats/order_loss.py``)
 
-The first three rows ran in the RTL as well as in the model, and the
-outcome column for dc_shift = 10 is the model's. So at 1,011.4 chips a
-quarter of the seeds miss, and with the slow DC loop none do. The three
-tests keep the probes with the outcome the model predicts. The loss of the
-DC loop belongs in the front-end specification, which does not state it
-yet. ``dv/stats/order_loss.py`` prints the loss and the model outcome for a
-range of seeds, for example
-``python3 dv/stats/order_loss.py --seeds 38 38 --code 1011.4``.
+Every entry is the model's outcome. The three tests run at dc_shift = 10
+and expect VERIFIED, which is what the model predicts for them.
+``dv/stats/order_loss.py`` prints the loss and the model outcome for a range
+of seeds, for example
+``python3 dv/stats/order_loss.py --seeds 38 38 --code 1011.4 --dc-shift 10``.
 
 Comparison with the model
 -------------------------

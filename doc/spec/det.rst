@@ -296,9 +296,10 @@ than the peak of the correlation triangle, a loss that the search did not
 see. A high-pass ahead of the engine (a fast DC loop in gnl_fe) widens the
 loss, because it spreads the peak over more bins. For example, the
 peak-order stimulus of the top-level tests at 48 dB-Hz with seed 38 and a
-code phase of 1,011.4 chips lists bin 2,015. Over the snapshot's 19 ms that
-bin averages 4.7 floors against R = 4.5 floors, while bins 2,016 and 2,018
-average 8.5 and 14.3 floors, so only one of its three tests crosses and the job ends ACQ_NOT_FOUND
+code phase of 1,011.4 chips, run with dc_shift = 4, lists bin 2,015. Over
+the snapshot's 19 ms that bin averages 4.5 floors against R = 4.5 floors,
+while bins 2,016 and 2,018 average 8.7 and 14.2 floors, so the job ends
+ACQ_NOT_FOUND in the model. At dc_shift = 10 the same stimulus verifies
 (``top_acq_order48_s38``).
 
 Drift correction

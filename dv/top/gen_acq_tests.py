@@ -24,6 +24,10 @@ CAPTURE_SAMPLES = 40920 + 20 * 40920 + 3000
 BIN_HZ = 40.92e6 / 20 / 66 / 64
 ALPHA = 0x4800
 
+# Product DC loop setting. A faster loop (dc_shift 4) takes about 5.4 dB off the
+# 1 ms C/A cell, which turns the weaker cases into misses.
+DC_SHIFT = 10
+
 # STATUS and REFUSE bits of doc/interface.rst
 ST_SAMPLE_RESTART = 1 << 0
 ST_REFUSED = 1 << 6
@@ -129,7 +133,7 @@ def main():
 
     # Path and ring
     for band in ("L1", "L5"):
-        write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | 4)
+        write(f"FE_CFG0_{band}", (AGC_MANUAL << 24) | (4 << 8) | DC_SHIFT)
     for stream, step in (("DEC_L1_TRK", 60), ("DEC_L1_ACQ", RQ_ACQ), ("DEC_L5_TRK", 27)):
         write(stream, (step << 24) | (1 << 20))
     write("RING_ADDR_ACQ", RING_BASE)
@@ -278,7 +282,7 @@ def main():
                        carrier_phase=0.0, bits=None, taps=track.TAPS, loop=track.loop_cfg(0), code=code,
                        start="handoff", gen=1)
         track_config = dict(kind=args.kind, params=params, channels=[channel], div=args.div, min_dumps=TRACK_MS - 2,
-                            dc_shift=4)
+                            dc_shift=DC_SHIFT)
         pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
     config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
                   signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS,
