@@ -528,11 +528,12 @@ Review of release 1.0
    * - R8
      - The peak-order stimulus at 48 dB-Hz ends NOT_FOUND for some seeds. The
        tests run the DC loop at ``dc_shift`` = 4, a 407 kHz high-pass that
-       costs the best 1 ms cell 5.45 dB, and a test reads only the listed bin.
+       costs the best 1 ms cell 5.4 dB, and a test reads only the listed bin.
      - low
      - No RTL fault. The front-end and detection specifications state the loss
-       against ``dc_shift`` and the listed-bin loss, and the seeds stay as
-       tests with the outcome of the model.
+       against ``dc_shift`` and the listed-bin loss, and the acquisition tests
+       run at ``dc_shift`` = 10. The seeds stay as tests with the outcome of
+       the model there.
      - ``top_acq_order48_s38``, ``top_acq_order48_s42``,
        ``top_acq_order48_s43``
    * - R9

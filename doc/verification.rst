@@ -302,11 +302,11 @@ top_acq_order            A search whose signal enters the peak list last, so the
                          value order (the checker fails if it does not). The record must list the peaks
                          strongest first, as the model does.
 top_acq_order48_s38      The peak-order stimulus at 48 dB-Hz with seed 38 and the code phase at 1,011.4 chips,
-                         where the DC loop (``dc_shift`` = 4) leaves the signal's best cell level with the
-                         largest noise cells. Checked bit for bit like top_acq_order, and the search must end
-                         NOT_FOUND, the model's outcome (see the measured results page).
-top_acq_order48_s42      The same with seed 42 at 1,010.4 chips, which the model verifies on its second peak.
-top_acq_order48_s43      The same with seed 43 at 1,010.4 chips, which must end NOT_FOUND.
+                         which ended NOT_FOUND when the tests ran the DC loop at ``dc_shift`` = 4. At the
+                         tests' ``dc_shift`` of 10 it is checked bit for bit like top_acq_order, and the
+                         search must end VERIFIED, the model's outcome (see the measured results page).
+top_acq_order48_s42      The same with seed 42 at 1,010.4 chips, which must end VERIFIED.
+top_acq_order48_s43      The same with seed 43 at 1,010.4 chips, which must end VERIFIED.
 top_acq_timeout          A search with hand-off to channel 0 and a 2 ms confirmation window. Once the
                          hand-off start is pending the sample clock stops. The job must end with
                          ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
