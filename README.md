@@ -124,8 +124,8 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 |---|---|---|---|
 | Detection at 40 dB-Hz, 1 ms coherent, 10 ms NC, ±10 kHz | at least 90% of 100 trials | 100 of 100, no wrong peak verified | `make test` (`stats_acq_detect`) |
 | Per-cell crossing rate on noise, NC = 1, 261,888 cells | within 25% of exp(-R/2σ²) | 0.01107 against 0.01111 (ratio 0.996) | `make test` (`stats_acq_crossing`) |
-| Detection at 42 dB-Hz with a tone 30 dB above the noise, 100 trials | at least 90% | 100 of 100, no wrong peak verified | `make test` (`stats_acq_tone`) |
-| Detection at 42 dB-Hz with 10%-duty pulses, 100 trials | at least 90% | 99 of 100, one wrong peak verified | `make test` (`stats_acq_pulse`) |
+| Detection at 42 dB-Hz with a tone 30 dB above the noise, 100 trials | at least 90% | 99 of 100, no wrong peak verified | `make test` (`stats_acq_tone`) |
+| Detection at 42 dB-Hz with 10%-duty pulses, 100 trials | at least 90% | 100 of 100, no wrong peak verified | `make test` (`stats_acq_pulse`) |
 | Core cycles per PRN, full-range 10 ms search, 128 lanes | at most 390,000 | 353,913 (one peak verified), 375,760 (absent PRN, two peaks verified) | `make test` (`stats_acq_cycles`) |
 | Tracking at 30 dB-Hz, 20 Hz/s ramp, 12 runs of 300 ms after 500 ms of settling, reset loop configuration | no slip, RMS code error at most 0.05 chip and 1.5 times textbook | 0 slips in 12 runs, RMS code error 0.0467 chip, 1.16 times textbook at the measured 1.084 Hz | `make test` (`track_30dbhz_fll`, `track_30dbhz`) |
 | Lock from a hand-off 242 Hz and 100 Hz off, 20 runs each, 20 Hz/s ramp | lock within 1.2 s at 35 dB-Hz and 1.5 s at 33 dB-Hz, held for 1 s (loop specification) | 20 of 20 in each case, worst 960 and 760 ms at 35 dB-Hz, 760 and 1,020 ms at 33 dB-Hz | `make test` (`loop_pullin_35_242`, `_35_100`, `_33_242`, `_33_100`) |
@@ -135,7 +135,7 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | False verification of a noise-only peak, two of three 3 ms tests at alpha 2.5 | the closed form of the detection specification, 1.214e-3 | 1.203e-3 over 4,190,208 peaks (ratio 0.990); with 10%-duty pulses 0 of 8 peaks and no cell steady over 19 ms beyond noise | `make test` (`stats_acq_false_verify`, `stats_acq_false_pulse`) |
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
-| Line and branch coverage, default build | 90% each | lines 97.7%, branches 95.7%, 26 of 26 cover points | `make coverage` |
+| Line and branch coverage, default build | 90% each | lines 97.8%, branches 95.4%, 26 of 26 cover points | `make coverage` |
 | Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch, NCO step and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 340,025 cells +99 ps, L1-only 322,618 cells +43 ps | `make synth` |
@@ -165,7 +165,8 @@ found by a probe or by reasoning.
 | Third PLL integrator after a signal loss | A block is found weak only at its end, so the integrator still takes noise for the 20 to 40 ms before the first weak block, and in later noise blocks that are not weak while the mode is still lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 11.4 Hz/s (`loop_outage_35`, eight runs), and relock took 40 to 120 ms. A stricter weak level removed it but tripled the model's slip rate at 30 dB-Hz, so it was not taken. |
 | DLL pull-in | The discriminator is normalized by the prompt power at the current error, so far from the peak the gain grows. From 0.3 chip at 45 dB-Hz the error after 100 ms is 0.15 chip against 0.20 for a first-order loop at 1.006 Hz (`track_dll_pullin` fails; the model agrees). At the tracking point the bandwidth is as programmed (`loop_bn_*`). |
 | Loop normalization | The loops assume the requantizer's nominal noise level (7.87% of values in the outer levels). Blanking, or a level loop away from its target, changes the loop gains. |
-| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 3,000 CPU s each, so `make test` leaves them to `make test-long` and CI does not run them. @@SEED@@ |
+| Seeded L5 start half a chip late | The seed counts L5 samples from the L1 dump's SC, which is 2 mod 4 when the L1 epoch splits a pair, so the L5 channel then starts on the next pair, half an L5 chip late, in about half of all seeds. The DLL pulls it in (0.476 chip to 0.263 in 76 ms at the L5 reset gains, to 0.116 at 195 ms in the model), but `top_track_seed_defaults` fails its check that the channel tracks the peak. The design and the model agree on every dump, the fault is in the seed arithmetic of the loop specification, and the fix (count from the pair at or before the L1 dump) is not made. `top_track_seed`, whose seed fell on a pair, passes. |
+| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 3,000 CPU s each, so `make test` leaves them to `make test-long` and CI does not run them. They ran once each on this release. |
 | FIFO proof with free clocks | The FIFO's order is proved with no step limit at 4 entries under the product's clock ratio, and with both clocks free only outside CI (`FORMAL_EXTRA=1`, 263 to 444 CPU s). In CI the free-clock tasks are bounded to 26 steps (27 with late synchronizer samples), short of a pointer wrap. That 4 entries stand for the 16 of gnl_fe is an argument (`doc/formal.rst`), not a proof, and the skew model takes the write side's sample of the read pointer as new or one edge late as a whole. Simulation covers the 16-entry FIFO (`fsva_fifo_*`, `lib_fifo_*`). |
 | DC loop settings | The DC loop is a first-order high-pass whose corner is 407 kHz at `dc_shift` = 4, which costs a C/A cell about 5.4 dB. The front-end specification recommends 10 or more, and the reset value 0 leaves the loop off. With the blanker enabled before the loop has settled, a large offset can keep every sample blanked and the estimate at zero, so software must enable the blanker after the loop has settled. |
 | Listed-bin verification | A verification test reads only the listed cell, so a peak split between code bins can be verified on its weaker side, which costs 2.5 to 6 dB in the worst case (detection specification, Signal loss in the tests). |
