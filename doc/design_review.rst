@@ -461,7 +461,7 @@ Review of release 1.0
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - F1
      - A hand-off puts the carrier up to 242 Hz off, but the FLL assist acts
        only above about 38 dB-Hz and the PLL alone pulls in about 10 Hz. A weak
        signal that a 64 ms dwell verifies never locks, and the job ends as a
@@ -474,7 +474,7 @@ Review of release 1.0
        within 1.5 s.
      - ``loop_fll_pullin``, ``loop_pullin_35_242``, ``loop_pullin_35_100``,
        ``loop_pullin_33_242``, ``loop_pullin_33_100`` (20 runs each)
-   * - R2
+   * - F2
      - The third PLL integrator integrates while the FLL acts, before the PLL
        has locked and while the signal is gone, so it carries a false rate into
        lock.
@@ -484,22 +484,23 @@ Review of release 1.0
        ms before the first weak block is flagged (0.9 to 11.4 Hz/s over a 500
        ms gap), which is listed.
      - ``loop_outage_35``
-   * - R3
+   * - F3
      - Every channel resets to L1 loop gains, so an L5 channel started or
        seeded with defaults runs its loops about five times too wide.
      - medium
      - L5 channels reset to their own gain set, the L1 gains scaled to the L5
        sample rate.
      - ``loop_reset_gains``, ``time_regs``, ``top_regs``,
-       ``top_track_seed_defaults``
-   * - R4
+       ``top_track_seed_defaults`` (fails, see F4)
+   * - F4
      - A seeded L5 start has never run through gnl_trk on L5 samples.
      - medium
      - Top-level tests track an L1 channel to bit sync, seed an L5 channel and
        compare every dump and update with the model.
-     - ``top_track_seed_defaults``, ``top_track_seed`` (both run by ``make
-       test-long``, outside CI)
-   * - R5
+     - ``top_track_seed`` passes. ``top_track_seed_defaults`` fails, because a
+       seed after a split L1 epoch starts the L5 channel half a chip late (both
+       run by ``make test-long``, outside CI)
+   * - F5
      - The confirmation window resets to 100 ms, but a channel declares lock
        from a hand-off only after its pull-in, which takes at least five 20 ms
        blocks. Nearly every hand-off at the reset value ends as a false alarm.
@@ -507,7 +508,7 @@ Review of release 1.0
      - ``confirm_ms`` resets to 2,000 ms, a margin over the loop's lock bound
        of 1.5 s.
      - ``time_regs``, ``top_regs``, with the lock times of ``loop_pullin_*``
-   * - R6
+   * - F6
      - ``JOB_ALPHA`` resets to 0, so R is 0 and a search with the reset
        descriptor verifies its strongest peak whatever it holds.
      - high
@@ -515,7 +516,7 @@ Review of release 1.0
        were measured, where a noise-only peak passes two of three tests with a
        probability of 1.21e-3.
      - ``time_regs``, ``top_regs``, ``stats_acq_false_verify``
-   * - R7
+   * - F7
      - Trial 38 of the pulse trials verifies a wrong peak. The DC loop of
        gnl_fe runs on the blanked pulse samples, so its estimate follows the
        pulse train and leaves a residue that repeats every millisecond. With
@@ -525,7 +526,7 @@ Review of release 1.0
      - The DC loop takes no update from a sample that the blanker removes, with
        a lag of two samples.
      - ``stats_acq_false_pulse``, ``stats_acq_pulse``, ``fe_dc_pulses``
-   * - R8
+   * - F8
      - The peak-order stimulus at 48 dB-Hz ends NOT_FOUND for some seeds. The
        tests run the DC loop at ``dc_shift`` = 4, a 407 kHz high-pass that
        costs the best 1 ms cell 5.4 dB, and a test reads only the listed bin.
@@ -536,7 +537,7 @@ Review of release 1.0
        the model there.
      - ``top_acq_order48_s38``, ``top_acq_order48_s42``,
        ``top_acq_order48_s43``
-   * - R9
+   * - F9
      - The interface specification leaves open whether a sample reset inside a
        core reset's FIFO handshake is a sample restart, how many samples a
        restart loses, which captures are in progress, and what runs on through
@@ -546,7 +547,7 @@ Review of release 1.0
        tests check the stated outcome.
      - ``top_reset_stall_sample``, ``top_reset_stall_core``,
        ``top_reset_stall_mixed``
-   * - R10
+   * - F10
      - No FIFO proof reaches a pointer wrap at the product depth of 16, and the
        induction does not close.
      - medium
@@ -556,38 +557,38 @@ Review of release 1.0
        ``doc/formal.rst``, not a proof.
      - formal ``fifo_order`` prove, free, skew and cover tasks, ``prove_free``
        (``FORMAL_EXTRA=1``), ``fsva_fifo_depth4``
-   * - R11
+   * - F11
      - gnl_time alone misses the clock by 6 ps on the port-to-port path from
        ``i_ch_enabled`` to ``o_ccfg_we``.
      - low
      - ``o_ccfg_we`` comes from a registered copy of the channel's enable bit.
      - ``make synth-unit UNIT=gnl_time`` (+89 ps)
-   * - R12
+   * - F12
      - Elaboration warns that 18 reads can pass the end of their arrays
        (gnl_time_jobq, gnl_ram_1p, gnl_time_chan, gnl_time_rec and others).
      - low
      - Every such read is guarded or reads a copy padded to a power of two. No
        waiver is used.
      - ``make elab``
-   * - R13
+   * - F13
      - gnl_det keeps a core-millisecond prescaler of its own beside the job
        queue's.
      - low
      - gnl_time sends its tick to gnl_det (``o_core_tick``).
      - ``det_model_timeout``, ``top_acq_cap_timeout``, ``fsva_jobq_core_ms``
-   * - R14
+   * - F14
      - The acquisition search on gates was run step by step by hand.
      - low
      - ``make gates-acq`` runs it from synthesis to the record check.
      - ``make gates-acq``
-   * - R15
+   * - F15
      - gnl_det and gnl_time_chan are past the house limit of about 600 lines of
        logic.
      - low
      - gnl_det is split into the job sequencer, gnl_det_pass and gnl_det_ver,
        and the channel shadows move from gnl_time_chan into gnl_time_shadow.
      - ``make lint``, the ``det``, ``acqh`` and ``time`` unit tests
-   * - R16
+   * - F16
      - On a machine of two cores ``.ci/run`` would take longer than the two
        hours that CI has.
      - high
