@@ -358,16 +358,21 @@ top_full_spread_l1only   The same on the L1-only build.
 =======================  =====================================================================================
 
 Bit sync needs 32 bit edges after lock, so the two seeding tests simulate
-about 0.8 s of samples each, some 100 million core cycles. On the loaded
-8-core machine ``top_track_seed_defaults`` took 3,010 CPU seconds and passed,
-with all 779 L1 and 76 L5 dumps and updates equal to the model, the seeded
-start 0.022 L5 chip from the signal (ten times the L1 replica's 0.0022 chip)
-and the seeded NH chip right. ``top_track_seed`` took 2,875 CPU seconds with
-80 ms of L5 tracking. Its 779 L1 and 76 L5 dumps and updates equalled the
-model, with the start 0.056 L5 chip off (L1 replica 0.0056 chip), but the
-L5 channel was not yet locked at the end, in the design and in the model
-alike. It now tracks for 160 ms, and that version has not been run
-(``dv/known_failures.txt``).
+about 0.8 s of samples before the seed, some 100 million core cycles. They
+take over 3,000 CPU seconds each, so ``make test`` leaves them out and
+``make test-long`` runs them (``dv/top/long``). On this release both ran
+once on the loaded 8-core machine. ``top_track_seed`` passed in 3,759 CPU
+seconds, with all 859 L1 and 156 L5 dumps and updates equal to the model and
+the seeded start 0.052 L5 chip from the signal. ``top_track_seed_defaults``
+took 3,354 CPU seconds. Its 779 L1 and 76 L5 dumps and updates equalled the
+model and both channels were locked at the end, but the L5 replica still
+sat late enough that early power exceeded prompt, so its check failed
+(``dv/known_failures.txt``). Its seed came from an L1 dump that ended on a
+split epoch, whose SC is 2 mod 4, so the L5 channel started on the next pair,
+half an L5 chip later than the seed meant. The DLL at the L5 reset gains had
+pulled that in to 0.263 chip by the end of the run. The checker measures the
+start error at the seed's SC rather than at the pair the channel starts on,
+so it reported 0.024 chip.
 
 In the last runs of the reset tests the first sample kept after a sample reset
 was taken 12 to 16 samples after the release in ``top_reset_stall_sample``
@@ -734,8 +739,8 @@ Open cases
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
 each with its reason there and a line in the README's known issues:
 ``track_dll_pullin`` (the loop design, the model agrees) and
-``top_track_seed``, whose tracking span after the seed was too short for the
-lock detector and whose longer version has not been run.
+``top_track_seed_defaults`` (a seed after a split L1 epoch starts half a
+chip late, see above).
 
 The reset tests check what the interface specification states for a reset
 of one domain, including a sample reset that meets a core reset's FIFO
