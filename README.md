@@ -111,8 +111,10 @@ packages and ccache and runs the CI set.
 
 The test command is `make test`. `.ci/run` runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and prints a
-closing line of passes and failures. One run on a fresh clone took 1,705 s
-on 8 cores, with other work on the same machine (`doc/verification.rst`, CI).
+closing line of passes and failures, and sizes itself to the cores it has.
+One run on a fresh clone took 2,053 s on 8 cores with other work on the same
+machine, and passed 220 checks with none failing (`doc/verification.rst`,
+CI).
 
 ## Measured results
 
@@ -172,7 +174,7 @@ found by a probe or by reasoning.
 | Listed-bin verification | A verification test reads only the listed cell, so a peak split between code bins can be verified on its weaker side, which costs 2.5 to 6 dB in the worst case (detection specification, Signal loss in the tests). |
 | False verification | At the reset threshold of 2.5 a noise-only peak passes two of three tests with a probability of 1.21e-3 (1.20e-3 measured, `stats_acq_false_verify`), about 2.4e-3 for an absent PRN with two peaks tried. Such a hand-off cannot lock, so the confirmation window turns it into a false alarm after up to 2 s. |
 | Second simulator | `make test-sim2` was not run on release 1.1. On release 1.0 every testbench outside the trials passed there (165 tests), with `loop_fll_pullin` then a known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
-| CI on two cores | Two runs of `.ci/run` pinned to two cores of this machine, with other work on every core, were stopped before they ended (after 77 and 35 minutes), so whether CI fits its two hours on a two-core machine is not shown. @@CI2@@ |
+| CI on two cores | Two runs of `.ci/run` pinned to two cores of this machine, with other work on every core, were stopped before they ended (after 77 and 35 minutes), so whether CI fits its two hours on a two-core machine is not shown. The last 8-core run spent 1,475 CPU s on builds, 10,225 on tests and 833 on proofs, measured with every core loaded. Spread over two cores that is at least 1.7 hours before the mutants, close to the limit, so a two-core machine may not finish CI in time. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
