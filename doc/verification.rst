@@ -677,13 +677,23 @@ the second core idle. Commit 7dc986d leaves the slow path unoptimized.
 
 The second run, at commit 7dc986d, started at a load average of about 16.
 Its proofs passed in 953 s one at a time, with the same known failure, and
-stats_acq_pulse passed in 1,099 s and 1,109 CPU seconds. It had not ended
-when this page was last changed, so its time is not given.
+stats_acq_pulse passed in 1,099 s and 1,109 CPU seconds. It was stopped
+after 35 minutes, when two trials had ended, to free the machine, so its time
+is not given either.
 
 These are CPU seconds on a loaded machine, and several are above the
 ``cpu=`` figures of the same tests from earlier runs. No two-core run has yet
 gone from start to end, so whether ``.ci/run`` meets the 90-minute aim on two
 cores, or the two-hour limit, is not shown.
+
+The last run on a fresh clone of release 1.1 (commit 610ef64) used all eight
+cores while the seeding tests, synthesis and layout ran beside it (load
+average 8 to 12). It took 2,053 s and passed 220 checks with none failing:
+lint, elab, 186 tests with ``track_dll_pullin`` a listed known failure,
+coverage, 19 proof tasks and 30 mutant rows. Its 51 builds took 1,475 CPU
+seconds, its tests 10,225 and its proofs 833, and the mutants ran in 76 s of
+wall time. Spread over two cores, the builds, tests and proofs alone come to
+about 6,270 s, so a two-core machine would be close to the two-hour limit.
 
 A CI run of the release failed two top-level tests whose stimulus no longer
 reached its case once the FIFO's new restart handshake moved the first
