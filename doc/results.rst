@@ -85,12 +85,12 @@ the commands in the last section.
    * - Tone
      - The detection figure at 42 dB-Hz with a tone 30 dB above the noise
      - make test-stats_acq_tone
-     - 100 of 100 (100%), no wrong peak verified
+     - 99 of 100 (99%), no wrong peak verified
      - pass
    * - Pulses
      - The detection figure at 42 dB-Hz with 10%-duty pulses
      - make test-stats_acq_pulse
-     - 99 of 100 (99%), one wrong peak verified
+     - 100 of 100 (100%), no wrong peak verified
      - pass
    * - Throughput
      - At most 390,000 core cycles per PRN for a full-range 10 ms search
@@ -169,13 +169,15 @@ twice that.
      - make test-stats_acq_false_verify
    * - Noise-only peaks verified, 10%-duty pulses, 4 searches
      - 1.21e-3 per peak, at most 1 of 8
-     - 0 of 8
-     - make test-stats_acq_false_pulse (fails)
+     - 0 of 8 (71, 82, 170 and 414 steady cells before the DC loop held on
+       blanked samples)
+     - make test-stats_acq_false_pulse
    * - Cells above twice the floor over 19 ms, same 4 snapshots
      - 32.1 per snapshot, at most 64
-     - 71, 82, 170 and 414
-     - make test-stats_acq_false_pulse (fails)
-   * - Noise-only peaks verified, 10%-duty pulses, 100 searches
+     - 30, 26, 22 and 28
+     - make test-stats_acq_false_pulse
+   * - Noise-only peaks verified, 10%-duty pulses, 100 searches, before the DC
+       loop held on blanked samples
      - 1.21e-3 per peak, at most 3 of 192
      - 8 of 192 (4.2e-2, 34 times the closed form), and 67 to 553 cells above
        twice the floor per snapshot
@@ -268,8 +270,15 @@ away (33 cells above twice the floor, and every Doppler bin's mean within 1%
 of the rest). The other pulse trials carry the same residue, more weakly
 (trials 0 to 5 have 71 to 414 cells above twice the floor). How often it
 passes verification is measured above (False verification). The fix belongs
-in gnl_fe and is not made here, so the pulse figure above still includes the
-residue.
+in gnl_fe, which now holds its DC loop on every sample that the blanker
+removes (front-end specification, DC removal). With it the pulse trials
+detect 100 of 100 with no wrong peak verified, and the four noise-only pulse
+snapshots of ``stats_acq_false_pulse`` keep 22 to 30 steady cells, as noise
+alone does. The 100-search figure above was not repeated after the fix.
+
+The hold also delays the estimate by one more sample, which changes every
+snapshot slightly. In the tone trials one signal was then missed (trial 67,
+no peak verified), where the earlier runs detected all 100.
 
 A rough estimate of the signal energy in the true cells of the first eight
 trials of each test gives about the same value for the 40 dB-Hz detection
