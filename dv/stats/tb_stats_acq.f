@@ -5,3 +5,4 @@
 -F ../../rtl/dfft/dfft.f
 -F ../../rtl/det/det.f
 tb_stats_acq.sv
+../tb/gnl_tb_core_tick.sv

@@ -148,15 +148,15 @@ module tb_acqh #(
   logic            busy;
 
   // Core millisecond tick, made here as gnl_time makes it in gnl_top
-  int unsigned tick_count = 0;
-  logic        core_tick;
+  logic core_tick;
 
-  assign core_tick = tick_count == CORE_MS - 1;
-
-  always @(posedge clk) begin
-    if (!rst_n || core_tick) tick_count <= 0;
-    else tick_count <= tick_count + 1;
-  end
+  gnl_tb_core_tick #(
+      .PERIOD(CORE_MS)
+  ) u_core_tick (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .o_tick (core_tick)
+  );
 
   gnl_det #(
     .NUM_LANES (NUM_LANES),

@@ -3,3 +3,4 @@
 -F ../../../rtl/dfft/dfft.f
 -F ../../../rtl/det/det.f
 tb_gnl_det.sv
+../../tb/gnl_tb_core_tick.sv
