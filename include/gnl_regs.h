@@ -11,7 +11,7 @@
 #define GNL_REG_BUILD1 0x000Cu
 
 #define GNL_ID_VALUE 0x474E4C53u
-#define GNL_VERSION_VALUE 0x10000u
+#define GNL_VERSION_VALUE 0x10001u
 
 #define GNL_BUILD0_NUM_LANES_LSB 0u
 #define GNL_BUILD0_NUM_LANES_W 16u
@@ -55,7 +55,7 @@
 #define GNL_ST_CMT_DONE 16u
 
 /* Refusal causes, one sticky bit each */
-#define GNL_REFUSE_W 14u
+#define GNL_REFUSE_W 17u
 #define GNL_RF_PENDING 0u
 #define GNL_RF_MARGIN 1u
 #define GNL_RF_QUEUE_FULL 2u
@@ -70,6 +70,9 @@
 #define GNL_RF_BAD_CMD 11u
 #define GNL_RF_RING_CFG 12u
 #define GNL_RF_VMS 13u
+#define GNL_RF_SIG_TYPE 14u
+#define GNL_RF_SIG_FIXED 15u
+#define GNL_RF_SEC_CFG 16u
 
 /* Time base */
 #define GNL_REG_SC_LO 0x0020u
@@ -104,6 +107,19 @@
 /* Samples a host start pair must lie ahead of SC when the start is written */
 #define GNL_START_MARGIN 4092u
 
+/* Galileo E1 secondary code and half-chip move limit */
+#define GNL_REG_E1_SEC_CODE 0x005Cu
+#define GNL_REG_E1_SEC_LEN 0x0060u
+#define GNL_REG_E1_JUMP_LIMIT 0x0064u
+
+#define GNL_E1_SEC_LEN_LSB 0u
+#define GNL_E1_SEC_LEN_W 6u
+#define GNL_E1_SEC_LEN_MAX 32u
+#define GNL_E1_JUMP_LIMIT_LSB 0u
+#define GNL_E1_JUMP_LIMIT_W 4u
+
+#define GNL_E1_JUMP_LIMIT_RESET 0x0006u
+
 /* Front end, one block per band */
 #define GNL_REG_FE_BASE 0x0100u
 #define GNL_REG_FE_STRIDE 0x0040u
@@ -136,6 +152,7 @@
 #define GNL_FE_STATUS_STUCK_LSB 8u
 #define GNL_FE_STATUS_STUCK_W 8u
 #define GNL_FE_STATUS_SATURATED_BIT 16u
+#define GNL_FE_STATUS_DC_ESCAPE_BIT 17u
 #define GNL_FE_DC_I_LSB 0u
 #define GNL_FE_DC_Q_LSB 16u
 
@@ -184,8 +201,9 @@
 #define GNL_CODE_CTRL_USE_MEM_BIT 9u
 #define GNL_CODE_CTRL_MEM_BASE_LSB 16u
 
-/* Longest channel code, in chips */
+/* Longest channel code, and the only code length of an E1 channel, in chips */
 #define GNL_CODE_LEN_MAX 10230u
+#define GNL_CODE_LEN_E1 4092u
 
 /* Acquisition job descriptor, submit and queue */
 #define GNL_REG_JOB_CTRL 0x0500u
@@ -300,6 +318,7 @@
 #define GNL_CH_STAT_AMP23 0x006Cu
 #define GNL_CH_STAT_AMP45 0x0070u
 #define GNL_CH_STAT_AMP6 0x0074u
+#define GNL_CH_STAT_E1 0x0078u
 
 /* Shadow words are CH_TAP01 up to CH_START_HI, one 32-bit word each */
 #define GNL_CH_SHADOW_WORDS 17u
@@ -315,8 +334,16 @@
 #define GNL_CH_LOOP_CTRL_LOCK_THRESH_LSB 0u
 #define GNL_CH_LOOP_CTRL_ALPHA_LOG2_LSB 16u
 #define GNL_CH_LOOP_CTRL_FLL_EN_BIT 20u
+#define GNL_CH_CODE_CTRL_SIG_LSB 10u
+#define GNL_CH_CODE_CTRL_SIG_W 2u
 
-/* Host default loop configuration: FLL-assisted L1 loop, 18 Hz PLL, 5 Hz FLL, 1 Hz DLL */
+/* Signal types of CH_CODE_CTRL and CH_STATE, type 3 is refused */
+#define GNL_SIG_TYPE_CA 0u
+#define GNL_SIG_TYPE_E1B 1u
+#define GNL_SIG_TYPE_E1C 2u
+#define GNL_SIG_TYPE_NONE 3u
+
+/* Reset loop configuration of an L1 channel: 18 Hz PLL, pull-in FLL from 10 Hz, 1 Hz DLL */
 #define GNL_CH_LOOP_PLL_RESET 0x25FD0E1Cu
 #define GNL_CH_LOOP_FD_RESET 0x420520u
 #define GNL_CH_LOOP_CTRL_RESET 0x158000u
@@ -338,20 +365,50 @@
 #define GNL_CH_STATE_GEN_LSB 4u
 #define GNL_CH_STATE_KIND_LSB 8u
 #define GNL_CH_STATE_JOB_LSB 12u
+#define GNL_CH_STATE_SIG_LSB 16u
+#define GNL_CH_STATE_SIG_W 2u
 
 #define GNL_CH_STAT_LOCKED_BIT 0u
 #define GNL_CH_STAT_BIT_SYNC_BIT 1u
 #define GNL_CH_STAT_FALSE_LOCK_BIT 2u
 #define GNL_CH_STAT_CN0_LSB 16u
+#define GNL_CH_STAT_E1_JUMPS_LSB 0u
+#define GNL_CH_STAT_E1_JUMPS_W 16u
+#define GNL_CH_STAT_E1_JUMP_DIR_BIT 16u
+#define GNL_CH_STAT_E1_SEC_KNOWN_BIT 17u
+#define GNL_CH_STAT_E1_BUMP_LSB 20u
+#define GNL_CH_STAT_E1_BUMP_W 4u
+#define GNL_CH_STAT_E1_SEC_CHIP_LSB 24u
+#define GNL_CH_STAT_E1_SEC_CHIP_W 5u
 
 /* Tap offsets in 1/256 chip */
 #define GNL_TAP_SPACING_MIN 13u
 #define GNL_TAP_SPACING_MAX 256u
 #define GNL_TAP_MPMON_MAX 256u
+#define GNL_TAP_E1_MAX 85u
 
 /* Record byte offsets, common header */
 #define GNL_REC_BYTES 64u
 #define GNL_REC_TYPE_BYTE 0u
+
+/* Measurement record, E1 fields (bit positions within the byte) */
+#define GNL_REC_MEAS_SIG_BYTE 3u
+#define GNL_REC_MEAS_SIG_LSB 4u
+#define GNL_REC_MEAS_SIG_W 2u
+#define GNL_REC_MEAS_SEC_BYTE 18u
+#define GNL_REC_MEAS_SEC_CHIP_LSB 0u
+#define GNL_REC_MEAS_SEC_CHIP_W 5u
+#define GNL_REC_MEAS_SEC_KNOWN_BIT 7u
+
+/* Correlation record, E1 fields (bit positions within the byte) */
+#define GNL_REC_CORR_FLAGS_BYTE 1u
+#define GNL_REC_CORR_JUMP_BIT 3u
+#define GNL_REC_CORR_JUMP_DIR_BIT 4u
+#define GNL_REC_CORR_QUARTER_LSB 5u
+#define GNL_REC_CORR_QUARTER_W 2u
+#define GNL_REC_CORR_SIG_BYTE 3u
+#define GNL_REC_CORR_SIG_LSB 4u
+#define GNL_REC_CORR_SIG_W 2u
 
 
 #define GNL_FE_REG(band, reg) (GNL_REG_FE_BASE + (band) * GNL_REG_FE_STRIDE + (reg))

@@ -6,6 +6,9 @@ import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import gnl_regs  # noqa: E402
+
 PARAM = re.compile(r"^\s*localparam\s+(?:int unsigned|logic\s*\[[^\]]+\])\s+(\w+)\s*=\s*([^;]+);")
 COMMENT = re.compile(r"^\s*//\s*(.+)$")
 
@@ -50,14 +53,34 @@ def render(source):
     return "\n".join(out)
 
 
+def spec_mismatches(header):
+    """E1 fields whose header value differs from doc/interface.rst."""
+    defines = dict(re.findall(r"^#define GNL_(\w+) (0x[0-9A-F]+|\d+)u$", header, re.MULTILINE))
+    wrong = []
+    for name, want in gnl_regs.e1_layout().items():
+        have = defines.get(name)
+        if have is None or int(have, 0) != want:
+            wrong.append(f"GNL_{name} is {have or 'missing'}, doc/interface.rst gives {want}")
+    return wrong
+
+
 def main():
     text = render((ROOT / "rtl/pkg/gnl_reg_pkg.sv").read_text())
     target = ROOT / "include/gnl_regs.h"
     if len(sys.argv) > 1 and sys.argv[1] == "--check":
-        if target.read_text() != text:
+        header = target.read_text()
+        if header != text:
             print("include/gnl_regs.h is out of date with rtl/pkg/gnl_reg_pkg.sv")
             return 1
         print("include/gnl_regs.h matches rtl/pkg/gnl_reg_pkg.sv")
+
+        # E1 fields against the specification
+        wrong = spec_mismatches(header)
+        for line in wrong:
+            print(line)
+        if wrong:
+            return 1
+        print(f"{len(gnl_regs.e1_layout())} E1 values of include/gnl_regs.h match doc/interface.rst")
         return 0
     target.write_text(text)
     return 0

@@ -69,6 +69,19 @@ package gnl_pkg;
   localparam int unsigned L5_PAIR_SAMPLES = 4;
   localparam int unsigned MEAS_ALIGN = 20;
 
+  // Galileo E1 channels
+  localparam int unsigned E1_CODE_CHIPS = 4092;
+  localparam int unsigned E1_DUMP_CHIPS = 1023;
+  localparam int unsigned QUARTER_W = 2;
+  localparam int unsigned SEC_CHIPS_MAX = 32;
+  localparam int unsigned SEC_W = 5;
+  localparam int unsigned SEC_LEN_W = 6;
+  localparam int unsigned BUMP_W = 4;
+  localparam int unsigned JUMPS_W = 16;
+
+  // Code rate added for one dump interval by a half-chip move, round(2^31 / 4092)
+  localparam logic [RATE_W-1:0] JUMP_RATE = 32'd524801;
+
   // Core cycles in one core millisecond, the wait bound's time unit
   localparam int unsigned CORE_MS_CYCLES = 491040;
 
@@ -139,6 +152,7 @@ package gnl_pkg;
     logic [HIST_BINS-1:0][HIST_W-1:0] hist;
     logic [2*ADC_W-1:0]               stuck;
     logic                             saturated;
+    logic                             dc_escape;
     logic signed [SMP_W-1:0]          dc_i;
     logic signed [SMP_W-1:0]          dc_q;
   } fe_band_status_t;
@@ -269,10 +283,24 @@ package gnl_pkg;
     code_cfg_t                code;
   } handoff_t;
 
+  // Signal of an L1 channel, set only by a start
+  typedef enum logic [1:0] {
+    SIG_CA  = 2'd0,
+    SIG_E1B = 2'd1,
+    SIG_E1C = 2'd2
+  } sig_type_e;
+
+  // Direction of a half-chip move, early is towards the early taps (code rate up)
+  typedef enum logic {
+    JUMP_EARLY = 1'b0,
+    JUMP_LATE  = 1'b1
+  } jump_dir_e;
+
   // Tracking channel configuration
   typedef struct packed {
     logic [NUM_TAPS-1:0][TAP_OFF_W-1:0] tap_off;
     logic [CHIP_W-1:0]                  code_len;
+    sig_type_e                          sig;
     logic                               rec_corr;
     logic                               rec_meas;
   } chan_cfg_t;
@@ -305,6 +333,10 @@ package gnl_pkg;
     logic [GEN_W-1:0]  gen;
     logic [RATE_W-1:0] carr_rate;
     logic [RATE_W-1:0] code_rate;
+    logic              jump;
+    jump_dir_e         jump_dir;
+    logic              sec_known;
+    logic [SEC_W-1:0]  sec_offset;
   } nco_upd_t;
 
   typedef struct packed {
@@ -319,6 +351,11 @@ package gnl_pkg;
     logic [GEN_W-1:0]                   gen;
     logic                               band;
     logic                               partial;
+    sig_type_e                          sig;
+    logic [QUARTER_W-1:0]               quarter;
+    logic                               jump;
+    jump_dir_e                          jump_dir;
+    logic [SEC_W-1:0]                   sec_count;
     logic [SC_W-1:0]                    sc;
     logic [31:0]                        ms_count;
     logic [PHASE_W-1:0]                 carr_phase;
@@ -338,6 +375,9 @@ package gnl_pkg;
     logic [RATE_W-1:0]  carr_rate;
     logic [RATE_W-1:0]  code_rate;
     logic [31:0]        ms_count;
+    sig_type_e          sig;
+    logic               sec_known;
+    logic [SEC_W-1:0]   sec_chip;
   } meas_t;
 
   typedef struct packed {
@@ -384,6 +424,11 @@ package gnl_pkg;
     logic [PHASE_W-1:0] code_phase;
     logic [NUM_TAPS-1:0][15:0] tap_amp;
     logic [15:0]        mp_asym;
+    logic [JUMPS_W-1:0] jumps;
+    jump_dir_e          jump_dir;
+    logic [BUMP_W-1:0]  bump;
+    logic               sec_known;
+    logic [SEC_W-1:0]   sec_chip;
   } ch_status_t;
 
   // Record types

@@ -12,7 +12,7 @@ package gnl_reg_pkg;
   localparam logic [15:0] REG_BUILD1 = 16'h000C;
 
   localparam logic [31:0] ID_VALUE = 32'h474E_4C53;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam int unsigned BUILD0_NUM_LANES_LSB = 0;
   localparam int unsigned BUILD0_NUM_LANES_W = 16;
@@ -56,7 +56,7 @@ package gnl_reg_pkg;
   localparam int unsigned ST_CMT_DONE = 16;
 
   // Refusal causes, one sticky bit each
-  localparam int unsigned REFUSE_W = 14;
+  localparam int unsigned REFUSE_W = 17;
   localparam int unsigned RF_PENDING = 0;
   localparam int unsigned RF_MARGIN = 1;
   localparam int unsigned RF_QUEUE_FULL = 2;
@@ -71,6 +71,9 @@ package gnl_reg_pkg;
   localparam int unsigned RF_BAD_CMD = 11;
   localparam int unsigned RF_RING_CFG = 12;
   localparam int unsigned RF_VMS = 13;
+  localparam int unsigned RF_SIG_TYPE = 14;
+  localparam int unsigned RF_SIG_FIXED = 15;
+  localparam int unsigned RF_SEC_CFG = 16;
 
   // Time base
   localparam logic [15:0] REG_SC_LO = 16'h0020;
@@ -105,6 +108,19 @@ package gnl_reg_pkg;
   // Samples a host start pair must lie ahead of SC when the start is written
   localparam int unsigned START_MARGIN = 4092;
 
+  // Galileo E1 secondary code and half-chip move limit
+  localparam logic [15:0] REG_E1_SEC_CODE = 16'h005C;
+  localparam logic [15:0] REG_E1_SEC_LEN = 16'h0060;
+  localparam logic [15:0] REG_E1_JUMP_LIMIT = 16'h0064;
+
+  localparam int unsigned E1_SEC_LEN_LSB = 0;
+  localparam int unsigned E1_SEC_LEN_W = 6;
+  localparam int unsigned E1_SEC_LEN_MAX = 32;
+  localparam int unsigned E1_JUMP_LIMIT_LSB = 0;
+  localparam int unsigned E1_JUMP_LIMIT_W = 4;
+
+  localparam logic [31:0] E1_JUMP_LIMIT_RESET = 32'h0000_0006;
+
   // Front end, one block per band
   localparam logic [15:0] REG_FE_BASE = 16'h0100;
   localparam logic [15:0] REG_FE_STRIDE = 16'h0040;
@@ -137,6 +153,7 @@ package gnl_reg_pkg;
   localparam int unsigned FE_STATUS_STUCK_LSB = 8;
   localparam int unsigned FE_STATUS_STUCK_W = 8;
   localparam int unsigned FE_STATUS_SATURATED_BIT = 16;
+  localparam int unsigned FE_STATUS_DC_ESCAPE_BIT = 17;
   localparam int unsigned FE_DC_I_LSB = 0;
   localparam int unsigned FE_DC_Q_LSB = 16;
 
@@ -185,8 +202,9 @@ package gnl_reg_pkg;
   localparam int unsigned CODE_CTRL_USE_MEM_BIT = 9;
   localparam int unsigned CODE_CTRL_MEM_BASE_LSB = 16;
 
-  // Longest channel code, in chips
+  // Longest channel code, and the only code length of an E1 channel, in chips
   localparam int unsigned CODE_LEN_MAX = 10230;
+  localparam int unsigned CODE_LEN_E1 = 4092;
 
   // Acquisition job descriptor, submit and queue
   localparam logic [15:0] REG_JOB_CTRL = 16'h0500;
@@ -301,6 +319,7 @@ package gnl_reg_pkg;
   localparam logic [15:0] CH_STAT_AMP23 = 16'h006C;
   localparam logic [15:0] CH_STAT_AMP45 = 16'h0070;
   localparam logic [15:0] CH_STAT_AMP6 = 16'h0074;
+  localparam logic [15:0] CH_STAT_E1 = 16'h0078;
 
   // Shadow words are CH_TAP01 up to CH_START_HI, one 32-bit word each
   localparam int unsigned CH_SHADOW_WORDS = 17;
@@ -316,8 +335,16 @@ package gnl_reg_pkg;
   localparam int unsigned CH_LOOP_CTRL_LOCK_THRESH_LSB = 0;
   localparam int unsigned CH_LOOP_CTRL_ALPHA_LOG2_LSB = 16;
   localparam int unsigned CH_LOOP_CTRL_FLL_EN_BIT = 20;
+  localparam int unsigned CH_CODE_CTRL_SIG_LSB = 10;
+  localparam int unsigned CH_CODE_CTRL_SIG_W = 2;
 
-  // Host default loop configuration: FLL-assisted L1 loop, 18 Hz PLL, 5 Hz FLL, 1 Hz DLL
+  // Signal types of CH_CODE_CTRL and CH_STATE, type 3 is refused
+  localparam int unsigned SIG_TYPE_CA = 0;
+  localparam int unsigned SIG_TYPE_E1B = 1;
+  localparam int unsigned SIG_TYPE_E1C = 2;
+  localparam int unsigned SIG_TYPE_NONE = 3;
+
+  // Reset loop configuration of an L1 channel: 18 Hz PLL, pull-in FLL from 10 Hz, 1 Hz DLL
   localparam logic [31:0] CH_LOOP_PLL_RESET = 32'h25FD_0E1C;
   localparam logic [31:0] CH_LOOP_FD_RESET = 32'h0042_0520;
   localparam logic [31:0] CH_LOOP_CTRL_RESET = 32'h0015_8000;
@@ -339,20 +366,50 @@ package gnl_reg_pkg;
   localparam int unsigned CH_STATE_GEN_LSB = 4;
   localparam int unsigned CH_STATE_KIND_LSB = 8;
   localparam int unsigned CH_STATE_JOB_LSB = 12;
+  localparam int unsigned CH_STATE_SIG_LSB = 16;
+  localparam int unsigned CH_STATE_SIG_W = 2;
 
   localparam int unsigned CH_STAT_LOCKED_BIT = 0;
   localparam int unsigned CH_STAT_BIT_SYNC_BIT = 1;
   localparam int unsigned CH_STAT_FALSE_LOCK_BIT = 2;
   localparam int unsigned CH_STAT_CN0_LSB = 16;
+  localparam int unsigned CH_STAT_E1_JUMPS_LSB = 0;
+  localparam int unsigned CH_STAT_E1_JUMPS_W = 16;
+  localparam int unsigned CH_STAT_E1_JUMP_DIR_BIT = 16;
+  localparam int unsigned CH_STAT_E1_SEC_KNOWN_BIT = 17;
+  localparam int unsigned CH_STAT_E1_BUMP_LSB = 20;
+  localparam int unsigned CH_STAT_E1_BUMP_W = 4;
+  localparam int unsigned CH_STAT_E1_SEC_CHIP_LSB = 24;
+  localparam int unsigned CH_STAT_E1_SEC_CHIP_W = 5;
 
   // Tap offsets in 1/256 chip
   localparam int unsigned TAP_SPACING_MIN = 13;
   localparam int unsigned TAP_SPACING_MAX = 256;
   localparam int unsigned TAP_MPMON_MAX = 256;
+  localparam int unsigned TAP_E1_MAX = 85;
 
   // Record byte offsets, common header
   localparam int unsigned REC_BYTES = 64;
   localparam int unsigned REC_TYPE_BYTE = 0;
+
+  // Measurement record, E1 fields (bit positions within the byte)
+  localparam int unsigned REC_MEAS_SIG_BYTE = 3;
+  localparam int unsigned REC_MEAS_SIG_LSB = 4;
+  localparam int unsigned REC_MEAS_SIG_W = 2;
+  localparam int unsigned REC_MEAS_SEC_BYTE = 18;
+  localparam int unsigned REC_MEAS_SEC_CHIP_LSB = 0;
+  localparam int unsigned REC_MEAS_SEC_CHIP_W = 5;
+  localparam int unsigned REC_MEAS_SEC_KNOWN_BIT = 7;
+
+  // Correlation record, E1 fields (bit positions within the byte)
+  localparam int unsigned REC_CORR_FLAGS_BYTE = 1;
+  localparam int unsigned REC_CORR_JUMP_BIT = 3;
+  localparam int unsigned REC_CORR_JUMP_DIR_BIT = 4;
+  localparam int unsigned REC_CORR_QUARTER_LSB = 5;
+  localparam int unsigned REC_CORR_QUARTER_W = 2;
+  localparam int unsigned REC_CORR_SIG_BYTE = 3;
+  localparam int unsigned REC_CORR_SIG_LSB = 4;
+  localparam int unsigned REC_CORR_SIG_W = 2;
 
   /* verilator lint_on UNUSEDPARAM */
 
