@@ -6,47 +6,52 @@
 module gnl_loop
   import gnl_pkg::*;
   import gnl_loop_pkg::*;
+  import gnl_loop_ucode_pkg::*;
 #(
     parameter int unsigned NUM_L1_CH = 48,
     parameter int unsigned NUM_L5_CH = 24,
     parameter bit          EN_L5     = 1'b1,
     parameter bit          EN_MPMON  = 1'b1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic       [ SC_W-1:0] i_sc,
-    input  logic                   i_dump_valid,
-    input  dump_t                  i_dump,
-    output logic                   o_dump_ready,
-    output logic                   o_upd_valid,
-    output nco_upd_t               o_upd,
-    input  logic                   i_upd_ready,
-    input  logic                   i_lcfg_we,
-    input  logic       [ CH_W-1:0] i_lcfg_ch,
-    input  loop_cfg_t              i_lcfg,
-    input  logic                   i_reinit_valid,
-    input  logic       [ CH_W-1:0] i_reinit_ch,
-    input  logic       [GEN_W-1:0] i_reinit_gen,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic       [     SC_W-1:0] i_sc,
+    input  logic                       i_dump_valid,
+    input  dump_t                      i_dump,
+    output logic                       o_dump_ready,
+    output logic                       o_upd_valid,
+    output nco_upd_t                   o_upd,
+    input  logic                       i_upd_ready,
+    input  logic                       i_lcfg_we,
+    input  logic       [     CH_W-1:0] i_lcfg_ch,
+    input  loop_cfg_t                  i_lcfg,
+    input  logic                       i_reinit_valid,
+    input  logic       [     CH_W-1:0] i_reinit_ch,
+    input  logic       [    GEN_W-1:0] i_reinit_gen,
     /* verilator lint_off UNUSEDSIGNAL */  // filters restart from the rates, phases go to gnl_trk
-    input  nco_set_t               i_reinit_nco,
+    input  nco_set_t                   i_reinit_nco,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_ho_valid,
-    input  handoff_t               i_ho,
-    output logic                   o_ho_ready,
-    input  logic                   i_seed_valid,
-    input  seed_req_t              i_seed,
-    output logic                   o_seed_ready,
-    output logic                   o_start_valid,
-    output start_req_t             o_start,
-    input  logic                   i_start_ready,
-    output logic                   o_confirm_valid,
-    output confirm_t               o_confirm,
-    output logic                   o_corr_valid,
-    output corr_t                  o_corr,
-    input  logic                   i_stat_req,
-    input  logic       [ CH_W-1:0] i_stat_ch,
-    output logic                   o_stat_valid,
-    output ch_status_t             o_stat
+    input  logic                       i_reinit_keep,
+    input  logic                       i_ho_valid,
+    input  handoff_t                   i_ho,
+    output logic                       o_ho_ready,
+    input  logic                       i_seed_valid,
+    input  seed_req_t                  i_seed,
+    output logic                       o_seed_ready,
+    output logic                       o_start_valid,
+    output start_req_t                 o_start,
+    input  logic                       i_start_ready,
+    output logic                       o_confirm_valid,
+    output confirm_t                   o_confirm,
+    output logic                       o_corr_valid,
+    output corr_t                      o_corr,
+    input  logic                       i_stat_req,
+    input  logic       [     CH_W-1:0] i_stat_ch,
+    output logic                       o_stat_valid,
+    output ch_status_t                 o_stat,
+    input  logic       [         31:0] i_sec_code,
+    input  logic       [SEC_LEN_W-1:0] i_sec_len,
+    input  logic       [   BUMP_W-1:0] i_jump_limit
 );
 
   localparam int unsigned NUM_CH = NUM_L1_CH + (EN_L5 ? NUM_L5_CH : 0);
@@ -61,24 +66,60 @@ module gnl_loop
     D_RUN
   } disp_e;
 
-  // Reinit requests, one pending flag per channel
+  // Reinit requests, one pending flag per channel for each kind
   logic [   NUM_CH-1:0] ri_pend_r;
+  logic [   NUM_CH-1:0] keep_pend_r;
   logic [   NUM_CH-1:0] ri_sweep_r;
   logic [2**CFG_AW-1:0] ri_sweep_all;
   logic [     CH_W-1:0] ri_first;
   logic                 ri_any;
+  logic                 ri_first_keep;
 
   // A dump's channel field can exceed NUM_CH - 1, so the sweep flag is read
   // from a copy padded to every value of the index.
   assign ri_sweep_all = (2 ** CFG_AW)'(ri_sweep_r);
 
+  // The full reinit of a channel is older than its keep reinit, so it runs first
   always_comb begin
-    ri_first = '0;
-    ri_any   = 1'b0;
+    ri_first      = '0;
+    ri_any        = 1'b0;
+    ri_first_keep = 1'b0;
     for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (ri_pend_r[c]) begin
-        ri_first = CH_W'(c);
-        ri_any   = 1'b1;
+      if (ri_pend_r[c] || keep_pend_r[c]) begin
+        ri_first      = CH_W'(c);
+        ri_any        = 1'b1;
+        ri_first_keep = !ri_pend_r[c];
+      end
+    end
+  end
+
+  // Generations of the last full reinit (base) and of the last reinit of
+  // either kind (top). Dumps of every generation from base to top belong to
+  // the channel's current run, because only configuration commits came
+  // between, and the update program sees them as generation top.
+  logic [   NUM_CH-1:0][GEN_W-1:0] gen_base_r;
+  logic [   NUM_CH-1:0][GEN_W-1:0] gen_top_r;
+  logic [2**CFG_AW-1:0][GEN_W-1:0] gen_base_all;
+  logic [2**CFG_AW-1:0][GEN_W-1:0] gen_top_all;
+
+  assign gen_base_all = (2 ** CFG_AW * GEN_W)'(gen_base_r);
+  assign gen_top_all  = (2 ** CFG_AW * GEN_W)'(gen_top_r);
+
+  // Generations of the dispatched task
+  logic             keep_r;
+  logic [GEN_W-1:0] keep_gen_r;
+  logic [GEN_W-1:0] dump_base_r;
+  logic [GEN_W-1:0] dump_top_r;
+  logic [GEN_W-1:0] dump_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_base_r <= '0;
+      gen_top_r  <= '0;
+    end else if (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH) begin
+      gen_top_r[CFG_AW'(i_reinit_ch)] <= i_reinit_gen;
+      if (!i_reinit_keep) begin
+        gen_base_r[CFG_AW'(i_reinit_ch)] <= i_reinit_gen;
       end
     end
   end
@@ -176,6 +217,7 @@ module gnl_loop
     if (!i_rst_n) begin
       disp_r      <= D_IDLE;
       ri_pend_r   <= '1;
+      keep_pend_r <= '0;
       ri_sweep_r  <= '1;
       stat_pend_r <= 1'b0;
     end else begin
@@ -186,12 +228,21 @@ module gnl_loop
         default: disp_r <= D_IDLE;
       endcase
 
-      if (dispatch && pick_task == T_REINIT) begin
+      if (dispatch && pick_task == T_REINIT && !ri_first_keep) begin
         ri_pend_r[CFG_AW'(pick_ch)] <= 1'b0;
       end
-      if (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH) begin
-        ri_pend_r[CFG_AW'(i_reinit_ch)]  <= 1'b1;
-        ri_sweep_r[CFG_AW'(i_reinit_ch)] <= 1'b0;
+      if (dispatch && pick_task == T_REINIT && ri_first_keep) begin
+        keep_pend_r[CFG_AW'(pick_ch)] <= 1'b0;
+      end
+
+      // A full reinit replaces a keep reinit still waiting
+      if (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH && i_reinit_keep) begin
+        keep_pend_r[CFG_AW'(i_reinit_ch)] <= 1'b1;
+      end
+      if (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH && !i_reinit_keep) begin
+        ri_pend_r[CFG_AW'(i_reinit_ch)]   <= 1'b1;
+        keep_pend_r[CFG_AW'(i_reinit_ch)] <= 1'b0;
+        ri_sweep_r[CFG_AW'(i_reinit_ch)]  <= 1'b0;
       end
 
       if (dispatch && pick_task == T_STATUS) begin
@@ -213,14 +264,29 @@ module gnl_loop
       ch_b_r  <= i_seed.l5_ch;
       sweep_r <= ri_sweep_all[CFG_AW'(pick_ch)];
       sc_r    <= i_sc;
+      keep_r  <= (pick_task == T_REINIT) && ri_first_keep;
+      keep_gen_r <= gen_top_all[CFG_AW'(pick_ch)];
       if (pick_task == T_UPDATE) begin
-        dump_r <= i_dump;
+        dump_r      <= i_dump;
+        dump_base_r <= gen_base_all[CFG_AW'(pick_ch)];
+        dump_top_r  <= gen_top_all[CFG_AW'(pick_ch)];
       end
       if (pick_task == T_HANDOFF) begin
         ho_r <= i_ho;
       end
       if (pick_task == T_SEED) begin
         seed_r <= i_seed;
+      end
+    end
+  end
+
+  // Generation the update program compares with its state
+  always_ff @(posedge i_clk) begin
+    if (disp_r == D_SETUP) begin
+      if (GEN_W'(dump_r.gen - dump_base_r) <= GEN_W'(dump_top_r - dump_base_r)) begin
+        dump_gen_r <= dump_top_r;
+      end else begin
+        dump_gen_r <= dump_r.gen;
       end
     end
   end
@@ -270,7 +336,7 @@ module gnl_loop
   ) u_reinit_ram (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH),
+      .i_we   (i_reinit_valid && 32'(i_reinit_ch) < NUM_CH && !i_reinit_keep),
       .i_waddr(CFG_AW'(i_reinit_ch)),
       .i_wdata({i_reinit_gen, i_reinit_nco.carr_rate, i_reinit_nco.code_rate}),
       .i_re   (dispatch && pick_task == T_REINIT),
@@ -304,7 +370,7 @@ module gnl_loop
 
   always_comb begin
     case (task_r)
-      T_REINIT: entry = PC_REINIT;
+      T_REINIT: entry = keep_r ? PC_KEEP : PC_REINIT;
       T_HANDOFF: entry = PC_HANDOFF;
       T_SEED: entry = PC_SEED;
       T_STATUS: entry = PC_STATUS;
@@ -370,7 +436,7 @@ module gnl_loop
     case (int'(field_sel))
       F_DUMP_SC: field = data_t'(dump_r.sc[DW-1:0]);
       F_DUMP_FRAC: field = data_t'(dump_r.code_frac);
-      F_DUMP_GEN: field = data_t'(dump_r.gen);
+      F_DUMP_GEN: field = data_t'(dump_gen_r);
       F_DUMP_PARTIAL: field = data_t'(dump_r.partial);
       F_BAND: field = data_t'(band);
       F_MPMON: field = data_t'(EN_MPMON);
@@ -381,7 +447,7 @@ module gnl_loop
       F_ALPHA: field = data_t'(cfg_q.alpha_log2);
       F_LOCK_THRESH: field = data_t'(cfg_q.lock_thresh);
       F_FLL_EN: field = data_t'(cfg_q.fll_en);
-      F_RI_GEN: field = data_t'(ri_gen);
+      F_RI_GEN: field = keep_r ? data_t'(keep_gen_r) : data_t'(ri_gen);
       F_RI_CARR: field = data_t'($signed(ri_carr));
       F_RI_CODE: field = data_t'(ri_code);
       F_RI_SWEEP: field = data_t'(sweep_r);
@@ -394,6 +460,16 @@ module gnl_loop
       F_SEED_GEN: field = data_t'(seed_r.l5_gen);
       F_SEED_BIAS: field = data_t'($signed(seed_r.code_bias));
       F_EN_L5: field = data_t'(EN_L5);
+      F_DUMP_E1: field = data_t'(dump_r.sig != SIG_CA);
+      F_DUMP_E1C: field = data_t'(dump_r.sig == SIG_E1C);
+      F_DUMP_SIG: field = data_t'(dump_r.sig);
+      F_QUARTER: field = data_t'(dump_r.quarter);
+      F_DUMP_JUMP: field = data_t'(dump_r.jump);
+      F_DUMP_JDIR: field = data_t'(dump_r.jump_dir);
+      F_SEC_COUNT: field = data_t'(dump_r.sec_count);
+      F_SEC_CODE: field = data_t'(i_sec_code);
+      F_SEC_LEN: field = data_t'(i_sec_len);
+      F_JUMP_LIMIT: field = data_t'(i_jump_limit);
       default: begin
         for (int k = 0; k < NUM_TAPS; k++) begin
           if (int'(field_sel) == F_TAP_I0 + k) begin
@@ -419,7 +495,21 @@ module gnl_loop
   logic       [ JOB_W-1:0] conf_job_r;
   logic                    corr_locked_r;
   logic       [      15:0] corr_cn0_r;
+  logic       [       1:0] upd_jump_r;
+  logic       [   SEC_W:0] upd_sec_r;
   ch_status_t              stat_r;
+
+  // Move and secondary fields default to zero for every update that does not set them
+  always_ff @(posedge i_clk) begin
+    if (disp_r == D_SETUP) begin
+      upd_jump_r <= '0;
+      upd_sec_r  <= '0;
+    end else if (out_valid && int'(out_sel) == O_UPD_JUMP) begin
+      upd_jump_r <= out_data[1:0];
+    end else if (out_valid && int'(out_sel) == O_UPD_SEC) begin
+      upd_sec_r <= out_data[SEC_W:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (out_valid) begin
@@ -446,6 +536,13 @@ module gnl_loop
         O_S_CARR: stat_r.carr_rate <= out_data[RATE_W-1:0];
         O_S_CODE: stat_r.code_phase <= out_data[PHASE_W-1:0];
         O_S_ASYM: stat_r.mp_asym <= out_data[15:0];
+        O_S_E1: begin
+          stat_r.jumps     <= out_data[JUMPS_W-1:0];
+          stat_r.jump_dir  <= jump_dir_e'(out_data[16]);
+          stat_r.sec_known <= out_data[17];
+          stat_r.bump      <= out_data[20+:BUMP_W];
+          stat_r.sec_chip  <= out_data[24+:SEC_W];
+        end
         default: begin
           for (int k = 0; k < NUM_TAPS; k++) begin
             if (int'(out_sel) == O_S_AMP0 + k) begin
@@ -502,10 +599,14 @@ module gnl_loop
 
   always_ff @(posedge i_clk) begin
     if (emit_valid && int'(emit_sel) == E_UPD) begin
-      o_upd.ch        <= dump_r.ch;
-      o_upd.gen       <= dump_r.gen;
-      o_upd.carr_rate <= upd_carr_r;
-      o_upd.code_rate <= upd_code_r;
+      o_upd.ch         <= dump_r.ch;
+      o_upd.gen        <= dump_r.gen;
+      o_upd.carr_rate  <= upd_carr_r;
+      o_upd.code_rate  <= upd_code_r;
+      o_upd.jump       <= upd_jump_r[0];
+      o_upd.jump_dir   <= jump_dir_e'(upd_jump_r[1]);
+      o_upd.sec_known  <= upd_sec_r[SEC_W];
+      o_upd.sec_offset <= upd_sec_r[SEC_W-1:0];
     end
     if (emit_valid && int'(emit_sel) == E_START) begin
       o_start.job      <= (task_r == T_HANDOFF) ? ho_r.job : '0;
@@ -562,6 +663,12 @@ module gnl_loop
   a_reinit_ch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_reinit_valid |-> 32'(i_reinit_ch) < NUM_CH);
+  a_keep_after_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dispatch && pick_task == T_REINIT && ri_first_keep |-> !ri_pend_r[CFG_AW'(pick_ch)]);
+  a_dump_no_reinit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dispatch && pick_task == T_UPDATE |-> ri_pend_r == '0 && keep_pend_r == '0);
   a_dump_ch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dump_valid |-> 32'(i_dump.ch) < NUM_CH);
@@ -580,6 +687,9 @@ module gnl_loop
   a_ready_dump :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dump_ready == (dispatch && pick_task == T_UPDATE));
+  a_jump_e1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit_valid && int'(emit_sel) == E_UPD && upd_jump_r[0] |-> dump_r.sig != SIG_CA);
   a_dump_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(

@@ -122,6 +122,7 @@ module gnl_loop_alu
       U_SLL, U_SLLV: direct = a_r <<< shamt;
       U_ANDI: direct = a_r & imm_ext;
       U_OR: direct = a_r | b_r;
+      U_AND: direct = a_r & b_r;
       U_SEQ: direct = data_t'(a_r == b_r);
       U_MASK: direct = (b_r != '0) ? a_r : '0;
       U_CMOV: direct = (b_r != '0) ? a_r : c_r;

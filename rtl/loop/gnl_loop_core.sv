@@ -128,7 +128,7 @@ module gnl_loop_core
   always_comb begin
     case (uop_r.op)
       U_MOVF, U_LI, U_ADD, U_ADDW, U_SUB, U_SUBW, U_ADDI, U_SRA, U_SRAV, U_SLL, U_SLLV, U_ANDI, U_OR,
-      U_ABS, U_SGN, U_MIN, U_MAX, U_SLT, U_SEQ, U_MASK, U_CMOV, U_SAT, U_SATU:
+      U_AND, U_ABS, U_SGN, U_MIN, U_MAX, U_SLT, U_SEQ, U_MASK, U_CMOV, U_SAT, U_SATU:
       alu_issue = issue;
       default: alu_issue = 1'b0;
     endcase

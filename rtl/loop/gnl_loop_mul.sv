@@ -71,13 +71,26 @@ module gnl_loop_mul
     hh_r  <= p_r[3];
   end
 
-  // M4: low word with the middle's low half, high word with its upper part
+  // M4: low word with the middle's low half, high word with its upper part.
+  // The high word's upper half is summed with and without a carry in and
+  // picked by its lower half's carry, so no 34-bit carry chain is left here.
   logic        [32:0] lo_r;
   logic signed [33:0] hi_r;
+  logic        [33:0] mid_up;
+  logic        [17:0] hi_low;
+  logic        [16:0] hi_up0;
+  logic        [16:0] hi_up1;
+
+  always_comb begin
+    mid_up = 34'(mid_r >>> 16);
+    hi_low = 18'(hh_r[16:0]) + 18'(mid_up[16:0]);
+    hi_up0 = hh_r[33:17] + mid_up[33:17];
+    hi_up1 = hh_r[33:17] + mid_up[33:17] + 17'd1;
+  end
 
   always_ff @(posedge i_clk) begin
     lo_r <= 33'(ll_r) + {1'b0, mid_r[15:0], 16'(0)};
-    hi_r <= hh_r + 34'(mid_r >>> 16);
+    hi_r <= {hi_low[17] ? hi_up1 : hi_up0, hi_low[16:0]};
   end
 
   // M5: carry into the high word

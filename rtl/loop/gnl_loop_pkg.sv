@@ -4,7 +4,7 @@ package gnl_loop_pkg;
   localparam int unsigned DW = 48;
   localparam int unsigned NUM_REGS = 32;
   localparam int unsigned RA_W = 5;
-  localparam int unsigned PC_W = 10;
+  localparam int unsigned PC_W = 11;
   localparam int unsigned IMM_W = 32;
   localparam int unsigned WORDS = 48;
   localparam int unsigned WORD_W = 6;
@@ -55,7 +55,8 @@ package gnl_loop_pkg;
     U_ATAN,
     U_DIV,
     U_OUT,
-    U_EMIT
+    U_EMIT,
+    U_AND
   } uop_e;
 
   typedef struct packed {
@@ -66,7 +67,7 @@ package gnl_loop_pkg;
     logic signed [IMM_W-1:0] imm;
   } uop_t;
 
-  // Tasks and their entry points in the table
+  // Tasks, whose entry points are in gnl_loop_ucode_pkg
   typedef enum logic [2:0] {
     T_UPDATE,
     T_REINIT,
@@ -74,12 +75,6 @@ package gnl_loop_pkg;
     T_SEED,
     T_STATUS
   } task_e;
-
-  localparam logic [PC_W-1:0] PC_UPDATE = 10'd0;
-  localparam logic [PC_W-1:0] PC_REINIT = 10'd540;
-  localparam logic [PC_W-1:0] PC_HANDOFF = 10'd615;
-  localparam logic [PC_W-1:0] PC_SEED = 10'd667;
-  localparam logic [PC_W-1:0] PC_STATUS = 10'd751;
 
   // Operand fields read by MOVF
   localparam int unsigned F_TAP_I0 = 0;
@@ -110,6 +105,16 @@ package gnl_loop_pkg;
   localparam int unsigned F_SEED_BIAS = 37;
   localparam int unsigned F_EN_L5 = 38;
   localparam int unsigned F_DUMP_FRAC = 39;
+  localparam int unsigned F_DUMP_E1 = 40;
+  localparam int unsigned F_DUMP_E1C = 41;
+  localparam int unsigned F_QUARTER = 42;
+  localparam int unsigned F_DUMP_JUMP = 43;
+  localparam int unsigned F_DUMP_JDIR = 44;
+  localparam int unsigned F_SEC_COUNT = 45;
+  localparam int unsigned F_SEC_CODE = 46;
+  localparam int unsigned F_SEC_LEN = 47;
+  localparam int unsigned F_JUMP_LIMIT = 48;
+  localparam int unsigned F_DUMP_SIG = 49;
 
   // Output registers written by OUT
   localparam int unsigned O_UPD_CARR = 0;
@@ -135,6 +140,9 @@ package gnl_loop_pkg;
   localparam int unsigned O_S_CODE = 20;
   localparam int unsigned O_S_AMP0 = 21;
   localparam int unsigned O_S_ASYM = 28;
+  localparam int unsigned O_UPD_JUMP = 29;
+  localparam int unsigned O_UPD_SEC = 30;
+  localparam int unsigned O_S_E1 = 31;
 
   // Ports fired by EMIT
   localparam int unsigned E_UPD = 0;
@@ -185,6 +193,22 @@ package gnl_loop_pkg;
   localparam int unsigned W_LI = 46;
   localparam int unsigned W_LQ = 47;
 
+  // Words of an E1 channel, which never uses bit sync histograms, half-cycle
+  // sums or the pull-in, so it keeps these values in their places
+  localparam int unsigned W_SEC0 = 9;
+  localparam int unsigned W_SEC1 = 10;
+  localparam int unsigned W_SECCHIP = 11;
+  localparam int unsigned W_BUMP = 20;
+  localparam int unsigned W_JUMPS = 21;
+  localparam int unsigned W_SEC = 22;
+  localparam int unsigned W_SCNT = 39;
+  localparam int unsigned W_BVE = 40;
+  localparam int unsigned W_BVL = 41;
+  localparam int unsigned W_PSI = 42;
+  localparam int unsigned W_PSQ = 43;
+  localparam int unsigned W_NP4 = 44;
+  localparam int unsigned W_HD4 = 45;
+
   // Register roles of the micro-operation table. Roles of different steps
   // share a register when their values are never live at the same time.
   localparam logic [RA_W-1:0] R_ZERO = 5'd0;
@@ -205,7 +229,7 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_CN0 = 5'd10;
   localparam logic [RA_W-1:0] R_THRESH = 5'd11;
   localparam logic [RA_W-1:0] R_PI = 5'd12;
-  localparam logic [RA_W-1:0] R_PQ = 5'd13;
+  localparam logic [RA_W-1:0] R_E1 = 5'd13;
 
   // Update task, signal power and carrier loop
   localparam logic [RA_W-1:0] R_LIVE = 5'd6;
@@ -367,6 +391,8 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_BMODE = 5'd26;
   localparam logic [RA_W-1:0] R_BCNT = 5'd27;
   localparam logic [RA_W-1:0] R_HALF = 5'd29;
+  localparam logic [RA_W-1:0] R_ME1 = 5'd2;
+  localparam logic [RA_W-1:0] R_MNZE = 5'd21;
 
   // Update task, half-cycle check
   localparam logic [RA_W-1:0] R_HABS = 5'd21;
@@ -402,6 +428,86 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_BINN = 5'd27;
   localparam logic [RA_W-1:0] R_SC = 5'd2;
   localparam logic [RA_W-1:0] R_LFRAC = 5'd2;
+
+  // Update task, E1 sections. R_JREQ holds the move request from the block
+  // end to the update, in the register that only the C/A half-cycle check reads.
+  localparam logic [RA_W-1:0] R_JREQ = 5'd7;
+  localparam logic [RA_W-1:0] R_SECBIT = 5'd12;
+  localparam logic [RA_W-1:0] R_ENZ = 5'd14;
+  localparam logic [RA_W-1:0] R_EMV = 5'd14;
+  localparam logic [RA_W-1:0] R_ESCALE = 5'd15;
+  localparam logic [RA_W-1:0] R_ESEC = 5'd16;
+  localparam logic [RA_W-1:0] R_ECOUNT = 5'd17;
+  localparam logic [RA_W-1:0] R_ELEN = 5'd20;
+  localparam logic [RA_W-1:0] R_ECODE = 5'd22;
+  localparam logic [RA_W-1:0] R_EKNOWN = 5'd23;
+  localparam logic [RA_W-1:0] R_EOFF = 5'd24;
+  localparam logic [RA_W-1:0] R_ECHIP = 5'd25;
+  localparam logic [RA_W-1:0] R_EWRAP = 5'd26;
+  localparam logic [RA_W-1:0] R_ELESS = 5'd27;
+  localparam logic [RA_W-1:0] R_EJW = 5'd23;
+  localparam logic [RA_W-1:0] R_EJDIR = 5'd24;
+  localparam logic [RA_W-1:0] R_EJMAX = 5'd25;
+  localparam logic [RA_W-1:0] R_EQ = 5'd29;
+  localparam logic [RA_W-1:0] R_ESIG = 5'd31;
+  localparam logic [RA_W-1:0] R_EEDGE = 5'd29;
+  localparam logic [RA_W-1:0] R_EE20 = 5'd30;
+  localparam logic [RA_W-1:0] R_ENEG = 5'd28;
+  localparam logic [RA_W-1:0] R_EKEEP = 5'd21;
+  localparam logic [RA_W-1:0] R_EWIPE = 5'd22;
+  localparam logic [RA_W-1:0] R_EP2 = 5'd23;
+  localparam logic [RA_W-1:0] R_EQ2 = 5'd24;
+  localparam logic [RA_W-1:0] R_PSI = 5'd25;
+  localparam logic [RA_W-1:0] R_PSQ = 5'd26;
+  localparam logic [RA_W-1:0] R_BVE = 5'd27;
+  localparam logic [RA_W-1:0] R_BVL = 5'd28;
+  localparam logic [RA_W-1:0] R_EVE = 5'd29;
+  localparam logic [RA_W-1:0] R_EVL = 5'd31;
+  localparam logic [RA_W-1:0] R_EVE2 = 5'd1;
+  localparam logic [RA_W-1:0] R_EVL2 = 5'd6;
+  localparam logic [RA_W-1:0] R_EPI = 5'd29;
+  localparam logic [RA_W-1:0] R_EPQ = 5'd31;
+  localparam logic [RA_W-1:0] R_NP4 = 5'd1;
+  localparam logic [RA_W-1:0] R_HD4 = 5'd6;
+  localparam logic [RA_W-1:0] R_ETMP = 5'd8;
+  localparam logic [RA_W-1:0] R_ESUM = 5'd12;
+  localparam logic [RA_W-1:0] R_EDIFF = 5'd2;
+  localparam logic [RA_W-1:0] R_EBSEC = 5'd2;
+  localparam logic [RA_W-1:0] R_ENK = 5'd26;
+  localparam logic [RA_W-1:0] R_EBUMP = 5'd1;
+  localparam logic [RA_W-1:0] R_EVMAX = 5'd2;
+  localparam logic [RA_W-1:0] R_EUP = 5'd6;
+  localparam logic [RA_W-1:0] R_ELIM = 5'd8;
+  localparam logic [RA_W-1:0] R_EB1 = 5'd12;
+  localparam logic [RA_W-1:0] R_EB0 = 5'd14;
+  localparam logic [RA_W-1:0] R_EBMAX = 5'd15;
+  localparam logic [RA_W-1:0] R_EHOLD = 5'd17;
+  localparam logic [RA_W-1:0] R_EDIR = 5'd21;
+  localparam logic [RA_W-1:0] R_SONE = 5'd1;
+  localparam logic [RA_W-1:0] R_SMASK = 5'd2;
+  localparam logic [RA_W-1:0] R_SLEN = 5'd6;
+  localparam logic [RA_W-1:0] R_SCODE = 5'd8;
+  localparam logic [RA_W-1:0] R_SK = 5'd12;
+  localparam logic [RA_W-1:0] R_SREST = 5'd14;
+  localparam logic [RA_W-1:0] R_SM1 = 5'd15;
+  localparam logic [RA_W-1:0] R_SM2 = 5'd16;
+  localparam logic [RA_W-1:0] R_SAGREE = 5'd17;
+  localparam logic [RA_W-1:0] R_SM = 5'd18;
+  localparam logic [RA_W-1:0] R_SB = 5'd19;
+  localparam logic [RA_W-1:0] R_SOTHER = 5'd20;
+  localparam logic [RA_W-1:0] R_S0 = 5'd21;
+  localparam logic [RA_W-1:0] R_S1 = 5'd22;
+  localparam logic [RA_W-1:0] R_SCNT = 5'd23;
+  localparam logic [RA_W-1:0] R_SFRESH = 5'd24;
+  localparam logic [RA_W-1:0] R_SX = 5'd25;
+  localparam logic [RA_W-1:0] R_SEMPTY = 5'd26;
+  localparam logic [RA_W-1:0] R_SCAP = 5'd27;
+  localparam logic [RA_W-1:0] R_SO = 5'd28;
+  localparam logic [RA_W-1:0] R_SP = 5'd29;
+  localparam logic [RA_W-1:0] R_STEST = 5'd31;
+  localparam logic [RA_W-1:0] R_SPSI = 5'd15;
+  localparam logic [RA_W-1:0] R_SSEC = 5'd16;
+  localparam logic [RA_W-1:0] R_SE1C = 5'd17;
 
   // Reinit task
   localparam logic [RA_W-1:0] R_RIGEN = 5'd1;
@@ -470,6 +576,7 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_SDFRAC = 5'd13;
   localparam logic [RA_W-1:0] R_SDPHASE = 5'd14;
   localparam logic [RA_W-1:0] R_SDOFS = 5'd15;
+  localparam logic [RA_W-1:0] R_SDSPLIT = 5'd16;
   localparam logic [RA_W-1:0] R_SDGEN = 5'd17;
   localparam logic [RA_W-1:0] R_SDBIN = 5'd20;
   localparam logic [RA_W-1:0] R_SDBSYNC = 5'd21;
@@ -512,6 +619,12 @@ package gnl_loop_pkg;
   localparam logic [RA_W-1:0] R_STO4 = 5'd24;
   localparam logic [RA_W-1:0] R_STO5 = 5'd25;
   localparam logic [RA_W-1:0] R_STO6 = 5'd26;
+  localparam logic [RA_W-1:0] R_STE1 = 5'd27;
+  localparam logic [RA_W-1:0] R_STJUMPS = 5'd28;
+  localparam logic [RA_W-1:0] R_STBUMP = 5'd29;
+  localparam logic [RA_W-1:0] R_STSEC = 5'd30;
+  localparam logic [RA_W-1:0] R_STCHIP = 5'd31;
+  localparam logic [RA_W-1:0] R_STWORD = 5'd2;
 
   // A LD or ST with this immediate bit set addresses the task's second channel
   localparam int unsigned ALT_CH_BIT = 8;
@@ -534,6 +647,7 @@ package gnl_loop_pkg;
   // Noise power of one tap over a millisecond, in units of 2^NOISE_SHIFT
   localparam int signed NOISE_L1 = 4564403;
   localparam int signed NOISE_L5 = 20817815;
+  localparam int signed NOISE_E1 = 3735270;
   localparam int unsigned NOISE_SHIFT = 8;
 
   // Signal power filter, amplitude and carrier loop
@@ -560,5 +674,14 @@ package gnl_loop_pkg;
   localparam int signed NH_END_INV = 32'h000F_B2B1;
   localparam int signed NH_MASK = 32'h000F_FFFF;
   localparam int unsigned NH_COUNT = 3;
+
+  // E1 discriminator scale, C/N0 of five code periods mapped onto twenty dumps,
+  // the secondary search length and the move counter's top
+  localparam int signed DISC_E1 = 14762;  // round(2^17 / 8.879)
+  localparam int signed NP4_SCALE = 83012;  // round(2^16 * 76 / 60)
+  localparam int signed NP4_OFFSET = 17476;  // round(2^16 * 16 / 60)
+  localparam int signed SEC_SEARCH = 32;
+  localparam int signed BUMP_MAX = 15;
+  localparam int signed JUMPS_MAX = 65535;
 
 endpackage

@@ -1,4 +1,5 @@
 gnl_loop_pkg.sv
+gnl_loop_ucode_pkg.sv
 gnl_loop_ucode.sv
 gnl_loop_alu.sv
 gnl_loop_log2.sv
