@@ -1,7 +1,7 @@
 // Tracking engine. The scheduler issues one channel and one pair per cycle
 // into the correlator datapath. Host commits and loop updates are held in a
 // pending configuration per channel, each with the reciprocal of its code
-// rate, until the datapath applies them at a code epoch or a start pair.
+// rate, until the datapath applies them at a dump boundary or a start pair.
 module gnl_trk
   import gnl_pkg::*;
   import gnl_trk_pkg::*;
@@ -44,7 +44,8 @@ module gnl_trk
     output logic      [NUM_BANDS-1:0] o_overrun,
     output logic                      o_late_upd,
     output logic                      o_dump_drop,
-    output logic      [   NUM_CH-1:0] o_ch_enabled
+    output logic      [   NUM_CH-1:0] o_ch_enabled,
+    input  logic      [SEC_LEN_W-1:0] i_sec_len
 );
 
   localparam int unsigned AW = $clog2(NUM_CH);
@@ -233,9 +234,14 @@ module gnl_trk
   logic [AW-1:0] upd_ch_r;
   logic [GEN_W-1:0] upd_gen_r;
   logic [RATE_W-1:0] upd_carr_rate_r;
+  logic upd_jump_r;
+  jump_dir_e upd_jump_dir_r;
+  logic upd_sec_known_r;
+  logic [SEC_W-1:0] upd_sec_offset_r;
   logic upd_recip_done;
   code_rate_t upd_recip;
   code_rate_t upd_code_rate_r;
+  logic [RATE_W-1:0] upd_step_rate_r;
   logic [AW-1:0] upd_ch;
   logic [GEN_W-1:0] upd_gen;
   logic upd_write;
@@ -270,19 +276,35 @@ module gnl_trk
       endcase
     end
     if (upd_state_r == ING_IDLE && i_upd_valid) begin
-      upd_ch_r        <= AW'(i_upd.ch);
-      upd_gen_r       <= i_upd.gen;
-      upd_carr_rate_r <= i_upd.carr_rate;
+      upd_ch_r         <= AW'(i_upd.ch);
+      upd_gen_r        <= i_upd.gen;
+      upd_carr_rate_r  <= i_upd.carr_rate;
+      upd_jump_r       <= i_upd.jump;
+      upd_jump_dir_r   <= i_upd.jump_dir;
+      upd_sec_known_r  <= i_upd.sec_known;
+      upd_sec_offset_r <= i_upd.sec_offset;
     end
-    if (upd_recip_done) upd_code_rate_r <= upd_recip;
+
+    // The rate of a moved interval is formed once here, off the datapath
+    if (upd_recip_done) begin
+      upd_code_rate_r <= upd_recip;
+      if (!upd_jump_r) upd_step_rate_r <= upd_recip.rate;
+      else if (upd_jump_dir_r == JUMP_LATE) upd_step_rate_r <= upd_recip.rate - JUMP_RATE;
+      else upd_step_rate_r <= upd_recip.rate + JUMP_RATE;
+    end
   end
 
   assign o_upd_ready = i_rst_n && upd_state_r == ING_IDLE;
 
   always_comb begin
-    upd_wdata.gen       = upd_gen_r;
-    upd_wdata.carr_rate = upd_carr_rate_r;
-    upd_wdata.code_rate = upd_code_rate_r;
+    upd_wdata.gen        = upd_gen_r;
+    upd_wdata.carr_rate  = upd_carr_rate_r;
+    upd_wdata.code_rate  = upd_code_rate_r;
+    upd_wdata.step_rate  = upd_step_rate_r;
+    upd_wdata.jump       = upd_jump_r;
+    upd_wdata.jump_dir   = upd_jump_dir_r;
+    upd_wdata.sec_known  = upd_sec_known_r;
+    upd_wdata.sec_offset = upd_sec_offset_r;
   end
 
   gnl_ram_1r1w #(
@@ -349,7 +371,9 @@ module gnl_trk
         if (ev_here && ev_expect && owed != 3'd3) owed = owed + 3'd1;
         if (upd_store && upd_ch == AW'(c) && owed != 3'd0) owed = owed - 3'd1;
         if (dump_drop_owed && dump_drop_ch == AW'(c) && owed != 3'd0) owed = owed - 3'd1;
-        if (ev_here && (ev_start || ev_disable)) owed = 3'd0;
+        // Updates still owed at a commit's epoch carry the old generation and
+        // are never stored, so every commit restarts the count
+        if (ev_here && ev_cmt_done) owed = 3'd0;
         if (cmt_now && cmt_ch == AW'(c)) owed = 3'd0;
         owed_r[c] <= 2'(owed);
       end
@@ -381,6 +405,7 @@ module gnl_trk
   ) u_dp (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_sec_len        (i_sec_len),
       .i_iss_valid      (iss_valid),
       .i_iss_ch         (iss_ch),
       .i_iss_pass       (iss_pass),

@@ -33,11 +33,16 @@ package gnl_trk_pkg;
     logic [SC_W-1:0]    start_sc;
   } cmt_word_t;
 
-  // Pending loop update, one per channel
+  // Pending loop update, one per channel. The step rate carries the move.
   typedef struct packed {
     logic [GEN_W-1:0]  gen;
     logic [RATE_W-1:0] carr_rate;
     code_rate_t        code_rate;
+    logic [RATE_W-1:0] step_rate;
+    logic              jump;
+    jump_dir_e         jump_dir;
+    logic              sec_known;
+    logic [SEC_W-1:0]  sec_offset;
   } upd_word_t;
 
   typedef logic signed [TAP_W-1:0] tap_t;
@@ -50,6 +55,13 @@ package gnl_trk_pkg;
     logic [PHASE_W-1:0]   code_frac;
     logic [RATE_W-1:0]    carr_rate;
     code_rate_t           code_rate;
+    logic [RATE_W-1:0]    step_rate;
+    logic                 move;
+    jump_dir_e            move_dir;
+    logic [QUARTER_W-1:0] quarter;
+    logic [SEC_W-1:0]     sec_count;
+    logic                 sec_known;
+    logic [SEC_W-1:0]     sec_offset;
     logic [WIN_CHIPS-1:0] win;
     logic [WIN_CHIPS-1:0] win_valid;
     logic [DEBT_W-1:0]    debt;
