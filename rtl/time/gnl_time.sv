@@ -111,6 +111,7 @@ module gnl_time
     output logic            [     CH_W-1:0] o_reinit_ch,
     output logic            [    GEN_W-1:0] o_reinit_gen,
     output nco_set_t                        o_reinit_nco,
+    output logic                            o_reinit_keep,
     output logic                            o_seed_valid,
     output seed_req_t                       o_seed,
     input  logic                            i_seed_ready,
@@ -124,7 +125,11 @@ module gnl_time
     output logic                            o_stat_req,
     output logic            [     CH_W-1:0] o_stat_ch,
     input  logic                            i_stat_valid,
-    input  ch_status_t                      i_stat
+    input  ch_status_t                      i_stat,
+    // Galileo E1 globals
+    output logic            [         31:0] o_e1_sec_code,
+    output logic            [SEC_LEN_W-1:0] o_e1_sec_len,
+    output logic            [   BUMP_W-1:0] o_e1_jump_limit
 );
 
   import gnl_reg_pkg::*;
@@ -139,6 +144,8 @@ module gnl_time
   logic                 base_ack;
   logic                 base_err;
   logic [         31:0] base_rdata;
+  logic [ REFUSE_W-1:0] base_refuse;
+  logic                 sec_busy;
   logic                 chan_ack;
   logic                 chan_err;
   logic [         31:0] chan_rdata;
@@ -198,6 +205,7 @@ module gnl_time
       .i_base_ack    (base_ack),
       .i_base_err    (base_err),
       .i_base_rdata  (base_rdata),
+      .i_base_refuse (base_refuse),
       .i_chan_ack    (chan_ack),
       .i_chan_err    (chan_err),
       .i_chan_rdata  (chan_rdata),
@@ -255,6 +263,11 @@ module gnl_time
       .o_ack           (base_ack),
       .o_err           (base_err),
       .o_rdata         (base_rdata),
+      .o_refuse        (base_refuse),
+      .i_sec_busy      (sec_busy),
+      .o_e1_sec_code   (o_e1_sec_code),
+      .o_e1_sec_len    (o_e1_sec_len),
+      .o_e1_jump_limit (o_e1_jump_limit),
       .i_meas_en       (meas_en),
       .i_pps_en        (pps_en),
       .i_smp_valid     (i_smp_valid),
@@ -427,6 +440,7 @@ module gnl_time
       .o_reinit_ch     (o_reinit_ch),
       .o_reinit_gen    (o_reinit_gen),
       .o_reinit_nco    (o_reinit_nco),
+      .o_reinit_keep   (o_reinit_keep),
       .o_seed_valid    (o_seed_valid),
       .o_seed          (o_seed),
       .i_seed_ready    (i_seed_ready),
@@ -437,7 +451,8 @@ module gnl_time
       .o_stat_ch       (o_stat_ch),
       .i_stat_valid    (i_stat_valid),
       .i_stat          (i_stat),
-      .o_evt_cmt_done  (evt_cmt_done)
+      .o_evt_cmt_done  (evt_cmt_done),
+      .o_sec_busy      (sec_busy)
   );
 
   // Record master

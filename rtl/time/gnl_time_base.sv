@@ -10,42 +10,48 @@ module gnl_time_base
 #(
     parameter int unsigned NUM_CH = 72
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // Register bus
-    input  logic  [    15:0] i_bus_addr,
-    input  logic  [    31:0] i_bus_wdata,
-    input  logic             i_bus_write,
-    input  logic             i_req,
-    output logic             o_ack,
-    output logic             o_err,
-    output logic  [    31:0] o_rdata,
-    input  logic             i_meas_en,
-    input  logic             i_pps_en,
+    input  logic  [         15:0] i_bus_addr,
+    input  logic  [         31:0] i_bus_wdata,
+    input  logic                  i_bus_write,
+    input  logic                  i_req,
+    output logic                  o_ack,
+    output logic                  o_err,
+    output logic  [         31:0] o_rdata,
+    output logic  [ REFUSE_W-1:0] o_refuse,
+    input  logic                  i_meas_en,
+    input  logic                  i_pps_en,
     // Samples
-    input  logic             i_smp_valid,
-    input  logic  [SC_W-1:0] i_sc,
-    input  logic             i_smp_tmark,
-    input  logic             i_sample_restart,
-    output logic             o_pps,
-    output logic  [SC_W-1:0] o_sc,
-    output logic             o_ms_tick,
+    input  logic                  i_smp_valid,
+    input  logic  [     SC_W-1:0] i_sc,
+    input  logic                  i_smp_tmark,
+    input  logic                  i_sample_restart,
+    output logic                  o_pps,
+    output logic  [     SC_W-1:0] o_sc,
+    output logic                  o_ms_tick,
     // Measurement epochs
-    output logic             o_meas_arm,
-    output logic  [SC_W-1:0] o_meas_sc,
-    input  logic             i_meas_valid,
-    input  meas_t            i_meas,
-    input  logic             i_meas_done,
-    input  logic             i_meas_abandon,
-    output logic             o_mrec_valid,
-    output meas_t            o_mrec,
-    output logic  [SC_W-1:0] o_mrec_sc,
-    input  logic             i_mrec_ready,
+    output logic                  o_meas_arm,
+    output logic  [     SC_W-1:0] o_meas_sc,
+    input  logic                  i_meas_valid,
+    input  meas_t                 i_meas,
+    input  logic                  i_meas_done,
+    input  logic                  i_meas_abandon,
+    output logic                  o_mrec_valid,
+    output meas_t                 o_mrec,
+    output logic  [     SC_W-1:0] o_mrec_sc,
+    input  logic                  i_mrec_ready,
     // Events
-    output logic             o_evt_tmark,
-    output logic             o_evt_pps,
-    output logic             o_evt_meas_skip,
-    output logic             o_evt_meas_rec
+    output logic                  o_evt_tmark,
+    output logic                  o_evt_pps,
+    output logic                  o_evt_meas_skip,
+    output logic                  o_evt_meas_rec,
+    // Galileo E1 globals
+    input  logic                  i_sec_busy,
+    output logic  [         31:0] o_e1_sec_code,
+    output logic  [SEC_LEN_W-1:0] o_e1_sec_len,
+    output logic  [   BUMP_W-1:0] o_e1_jump_limit
 );
 
   localparam int unsigned BUF_AW = $clog2(NUM_CH + 1);
@@ -85,6 +91,7 @@ module gnl_time_base
 
   logic        [      31:0] rdata;
   logic                     err;
+  logic                     sec_refused;
 
   always_comb begin
     rdata = '0;
@@ -124,23 +131,51 @@ module gnl_time_base
         rdata[MEAS_STATUS_COUNT_LSB+:MEAS_STATUS_COUNT_W] = 8'(fill_r - drain_r);
         err = i_bus_write;
       end
+      REG_E1_SEC_CODE[7:0]: rdata = o_e1_sec_code;
+      REG_E1_SEC_LEN[7:0]: rdata = 32'(o_e1_sec_len);
+      REG_E1_JUMP_LIMIT[7:0]: rdata = 32'(o_e1_jump_limit);
       default: err = 1'b1;
     endcase
     if (i_bus_addr[15:8] != 8'h00) err = 1'b1;
   end
 
+  // Secondary code writes are refused while an E1-C channel can be using the code
+  assign sec_refused = wr && !err && (offset == REG_E1_SEC_CODE[7:0] || offset == REG_E1_SEC_LEN[7:0])
+      && (i_sec_busy || (offset == REG_E1_SEC_LEN[7:0]
+      && 32'(i_bus_wdata[E1_SEC_LEN_LSB+:E1_SEC_LEN_W]) > E1_SEC_LEN_MAX));
+
   logic write_ok;
-  assign write_ok = wr && !err;
+  assign write_ok = wr && !err && !sec_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ack   <= 1'b0;
-      o_err   <= 1'b0;
-      o_rdata <= '0;
+      o_ack    <= 1'b0;
+      o_err    <= 1'b0;
+      o_rdata  <= '0;
+      o_refuse <= '0;
     end else begin
-      o_ack   <= i_req;
-      o_err   <= err;
-      o_rdata <= (err || i_bus_write) ? '0 : rdata;
+      o_ack    <= i_req;
+      o_err    <= err || sec_refused;
+      o_rdata  <= (err || i_bus_write) ? '0 : rdata;
+      o_refuse <= '0;
+      o_refuse[RF_SEC_CFG] <= sec_refused;
+    end
+  end
+
+  // Galileo E1 globals
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_e1_sec_code   <= '0;
+      o_e1_sec_len    <= '0;
+      o_e1_jump_limit <= BUMP_W'(E1_JUMP_LIMIT_RESET);
+    end else if (write_ok) begin
+      if (offset == REG_E1_SEC_CODE[7:0]) o_e1_sec_code <= i_bus_wdata;
+      if (offset == REG_E1_SEC_LEN[7:0]) begin
+        o_e1_sec_len <= i_bus_wdata[E1_SEC_LEN_LSB+:E1_SEC_LEN_W];
+      end
+      if (offset == REG_E1_JUMP_LIMIT[7:0]) begin
+        o_e1_jump_limit <= i_bus_wdata[E1_JUMP_LIMIT_LSB+:E1_JUMP_LIMIT_W];
+      end
     end
   end
 

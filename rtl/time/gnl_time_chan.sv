@@ -2,8 +2,8 @@
 // commit commands, loop starts and false-alarm disables into commits for
 // gnl_trk, together with the code, loop and reinit writes that go with them,
 // reading the channel's shadow through gnl_time_shadow. Each channel keeps a
-// commit generation and a pending flag, which only the done carrying the
-// channel's newest generation clears.
+// commit generation and a pending flag in gnl_time_flags, and only the done
+// carrying the channel's newest generation clears the flag.
 module gnl_time_chan
   import gnl_pkg::*;
   import gnl_reg_pkg::*;
@@ -61,6 +61,7 @@ module gnl_time_chan
     output logic       [    CH_W-1:0] o_reinit_ch,
     output logic       [   GEN_W-1:0] o_reinit_gen,
     output nco_set_t                  o_reinit_nco,
+    output logic                      o_reinit_keep,
     output logic                      o_seed_valid,
     output seed_req_t                 o_seed,
     input  logic                      i_seed_ready,
@@ -72,7 +73,8 @@ module gnl_time_chan
     output logic       [    CH_W-1:0] o_stat_ch,
     input  logic                      i_stat_valid,
     input  ch_status_t                i_stat,
-    output logic                      o_evt_cmt_done
+    output logic                      o_evt_cmt_done,
+    output logic                      o_sec_busy
 );
 
   localparam int unsigned WORDS = CH_SHADOW_WORDS;
@@ -82,7 +84,7 @@ module gnl_time_chan
   localparam int unsigned W_CMD = 17;
   localparam int unsigned W_STATE = 18;
   localparam int unsigned W_STAT_FIRST = 20;
-  localparam int unsigned W_STAT_LAST = 29;
+  localparam int unsigned W_STAT_LAST = 30;
 
   typedef enum logic [3:0] {
     E_SWEEP,
@@ -116,18 +118,16 @@ module gnl_time_chan
   logic       [      31:0]            code_bias_r;
   logic       [  CH_W-1:0]            seed_l5_r;
 
-  // Per-channel state
-  logic       [NUM_CH-1:0][GEN_W-1:0] gen_r;
-  logic       [NUM_CH-1:0]            pending_r;
-  logic       [NUM_CH-1:0]            reserved_r;
-  logic       [NUM_CH-1:0][JOB_W-1:0] res_job_r;
-  logic       [NUM_CH-1:0][      1:0] last_kind_r;
-  logic       [NUM_CH-1:0]            rec_corr_r;
+  // Per-channel flags
+  logic       [NUM_CH-1:0][GEN_W-1:0] ch_gen;
+  logic       [NUM_CH-1:0]            ch_pending;
+  logic       [NUM_CH-1:0]            ch_reserved;
+  logic       [NUM_CH-1:0]            ch_rec_corr;
   logic                               ccfg_enabled_r;
 
-  assign o_pending  = pending_r;
-  assign o_reserved = reserved_r;
-  assign o_rec_corr = rec_corr_r;
+  assign o_pending  = ch_pending;
+  assign o_reserved = ch_reserved;
+  assign o_rec_corr = ch_rec_corr;
 
   // Per-channel state widened to every channel number, so any index is in range
   localparam int unsigned CH_SLOTS = 1 << CH_W;
@@ -136,15 +136,11 @@ module gnl_time_chan
   logic [CH_SLOTS-1:0]            enabled_all;
   logic [CH_SLOTS-1:0]            reserved_all;
   logic [CH_SLOTS-1:0][GEN_W-1:0] gen_all;
-  logic [CH_SLOTS-1:0][JOB_W-1:0] res_job_all;
-  logic [CH_SLOTS-1:0][      1:0] last_kind_all;
 
-  assign pending_all   = CH_SLOTS'(pending_r);
-  assign enabled_all   = CH_SLOTS'(i_ch_enabled);
-  assign reserved_all  = CH_SLOTS'(reserved_r);
-  assign gen_all       = $bits(gen_all)'(gen_r);
-  assign res_job_all   = $bits(res_job_all)'(res_job_r);
-  assign last_kind_all = $bits(last_kind_all)'(last_kind_r);
+  assign pending_all  = CH_SLOTS'(ch_pending);
+  assign enabled_all  = CH_SLOTS'(i_ch_enabled);
+  assign reserved_all = CH_SLOTS'(ch_reserved);
+  assign gen_all      = $bits(gen_all)'(ch_gen);
 
   logic start_known;
   assign start_known = i_start_valid && (32'(i_start.ch) < NUM_CH);
@@ -261,7 +257,14 @@ module gnl_time_chan
       .o_margin_bad(margin_bad)
   );
 
-  logic unused_bits;
+  chan_cfg_t                emit_cfg;
+  sig_type_e                ch_sig;
+  logic                     sig_bad;
+  logic                     sig_differs;
+  logic      [        31:0] state_word;
+  sig_type_e [CH_SLOTS-1:0] sig_all;
+
+  logic                     unused_bits;
   assign unused_bits = ^{wdata_r[31:15], wdata_r[7], start_r.ch, start_r.gen, start_r.refused};
 
   // Command decode
@@ -292,7 +295,10 @@ module gnl_time_chan
       W_STAT_FIRST + 6: return {stat.tap_amp[1], stat.tap_amp[0]};
       W_STAT_FIRST + 7: return {stat.tap_amp[3], stat.tap_amp[2]};
       W_STAT_FIRST + 8: return {stat.tap_amp[5], stat.tap_amp[4]};
-      default: return {stat.mp_asym, stat.tap_amp[6]};
+      W_STAT_FIRST + 9: return {stat.mp_asym, stat.tap_amp[6]};
+      default: begin
+        return {3'd0, stat.sec_chip, stat.bump, 2'd0, stat.sec_known, stat.jump_dir, stat.jumps};
+      end
     endcase
   endfunction
 
@@ -408,17 +414,7 @@ module gnl_time_chan
               end
             end else if (32'(cur_word) == W_STATE) begin
               resp_err_r <= cur_write;
-              resp_data_r <= cur_write ? '0 : {
-                17'd0,
-                res_job_all[cur_ch],
-                2'd0,
-                last_kind_all[cur_ch],
-                gen_all[cur_ch],
-                1'b0,
-                reserved_all[cur_ch],
-                enabled_all[cur_ch],
-                pending_all[cur_ch]
-              };
+              resp_data_r <= cur_write ? '0 : state_word;
               state_r <= E_ACK;
             end else if (32'(cur_word) >= W_STAT_FIRST && 32'(cur_word) <= W_STAT_LAST
                          && !cur_write) begin
@@ -468,6 +464,8 @@ module gnl_time_chan
               refuse_r[RF_SEED_CH] <= enabled_all[seed_l5] || reserved_all[seed_l5];
               refuse_r[RF_PENDING] <= pending_all[seed_l5];
             end
+            // The seed arithmetic assumes a C/A code on the L1 channel
+            if (sig_all[seed_l1] != SIG_CA) refuse_r[RF_SEED_CH] <= 1'b1;
             if (seed_l1_bad) begin
               refuse_r[RF_SEED_CH] <= 1'b1;
               resp_err_r <= 1'b1;
@@ -515,9 +513,11 @@ module gnl_time_chan
               // Host commit checks
               unique case (kind_r)
                 CMT_CFG: begin
-                  refuse_r[RF_SPACING]  <= taps_bad;
-                  refuse_r[RF_CODE_LEN] <= code_bad;
-                  if (taps_bad || code_bad) begin
+                  refuse_r[RF_SPACING]   <= taps_bad;
+                  refuse_r[RF_CODE_LEN]  <= code_bad;
+                  refuse_r[RF_SIG_TYPE]  <= sig_bad;
+                  refuse_r[RF_SIG_FIXED] <= enabled_all[ch_r] && sig_differs;
+                  if (taps_bad || code_bad || sig_bad || (enabled_all[ch_r] && sig_differs)) begin
                     resp_err_r <= 1'b1;
                     state_r <= E_ACK;
                   end else begin
@@ -529,7 +529,8 @@ module gnl_time_chan
                   refuse_r[RF_CODE_LEN] <= code_bad;
                   refuse_r[RF_MARGIN]   <= margin_bad;
                   refuse_r[RF_BAD_CMD]  <= enabled_all[ch_r];
-                  if (taps_bad || code_bad || margin_bad || enabled_all[ch_r]) begin
+                  refuse_r[RF_SIG_TYPE] <= sig_bad;
+                  if (taps_bad || code_bad || margin_bad || enabled_all[ch_r] || sig_bad) begin
                     resp_err_r <= 1'b1;
                     state_r <= E_ACK;
                   end else begin
@@ -566,56 +567,54 @@ module gnl_time_chan
     end
   end
 
-  // A done for a commit that a later disable replaced carries an older
-  // generation and leaves the channel pending.
-  logic done_current;
-  always_comb begin
-    done_current = 1'b0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (i_cmt_done_valid && 32'(i_cmt_done_ch) == ch && i_cmt_done_gen == gen_r[ch]) begin
-        done_current = 1'b1;
-      end
-    end
-  end
+  // Commit generation, flags and signal types
+  gnl_time_flags #(
+      .NUM_L1_CH(NUM_L1_CH),
+      .NUM_L5_CH(NUM_L5_CH),
+      .EN_L5    (EN_L5),
+      .EN_MPMON (EN_MPMON)
+  ) u_flags (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmt_fire      (cmt_fire),
+      .i_bump          (bump),
+      .i_ch            (ch_r),
+      .i_kind          (kind_r),
+      .i_sig           (emit_cfg.sig),
+      .i_code_len      (emit_cfg.code_len),
+      .i_rec_corr      (emit_cfg.rec_corr),
+      .i_shadow_sig    (staged_cfg.sig),
+      .i_shadow_len    (staged_cfg.code_len),
+      .i_enabled       (i_ch_enabled),
+      .i_cmt_done_valid(i_cmt_done_valid),
+      .i_cmt_done_ch   (i_cmt_done_ch),
+      .i_cmt_done_gen  (i_cmt_done_gen),
+      .o_evt_cmt_done  (o_evt_cmt_done),
+      .i_reserve_valid (i_reserve_valid),
+      .i_reserve_ch    (i_reserve_ch),
+      .i_reserve_job   (i_reserve_job),
+      .i_release_valid (i_release_valid),
+      .i_release_ch    (i_release_ch),
+      .o_gen           (ch_gen),
+      .o_pending       (ch_pending),
+      .o_reserved      (ch_reserved),
+      .i_state_ch      (cur_ch),
+      .o_state_word    (state_word),
+      .o_rec_corr      (ch_rec_corr),
+      .o_sig_all       (sig_all),
+      .o_ch_sig        (ch_sig),
+      .o_sig_bad       (sig_bad),
+      .o_sig_differs   (sig_differs),
+      .o_sec_busy      (o_sec_busy)
+  );
 
-  // Commit generation and flags. The enable bit of the engine's channel is
-  // copied every cycle, so the code write below depends on no port. It only
-  // changes when gnl_trk applies a start or a disable, never while a
-  // configuration commit of the channel is on its way.
+  // The enable bit of the engine's channel is copied every cycle, so the code
+  // write below depends on no port. It only changes when gnl_trk applies a
+  // start or a disable, never while a configuration commit of the channel is
+  // on its way.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_r <= '0;
-      pending_r <= '0;
-      reserved_r <= '0;
-      res_job_r <= '0;
-      last_kind_r <= '0;
-      rec_corr_r <= '0;
-      ccfg_enabled_r <= 1'b0;
-      o_evt_cmt_done <= 1'b0;
-    end else begin
-      o_evt_cmt_done <= done_current;
-      ccfg_enabled_r <= enabled_all[ch_r];
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        // A new commit in the same cycle as a done keeps the channel pending
-        if (cmt_fire && 32'(ch_r) == ch) begin
-          pending_r[ch] <= 1'b1;
-        end else if (done_current && 32'(i_cmt_done_ch) == ch) begin
-          pending_r[ch] <= 1'b0;
-        end
-
-        if (bump && 32'(ch_r) == ch) begin
-          gen_r[ch] <= gen_r[ch] + 1'b1;
-          last_kind_r[ch] <= kind_r;
-          if (kind_r == CMT_CFG || kind_r == CMT_START) rec_corr_r[ch] <= staged_cfg.rec_corr;
-        end
-
-        if (i_release_valid && 32'(i_release_ch) == ch) reserved_r[ch] <= 1'b0;
-        if (i_reserve_valid && 32'(i_reserve_ch) == ch) begin
-          reserved_r[ch] <= 1'b1;
-          res_job_r[ch]  <= i_reserve_job;
-        end
-      end
-    end
+    if (!i_rst_n) ccfg_enabled_r <= 1'b0;
+    else ccfg_enabled_r <= enabled_all[ch_r];
   end
 
   // Outputs to the datapath
@@ -626,13 +625,22 @@ module gnl_time_chan
   assign use_job_code = (op_r == OP_START) && (32'(ch_r) < NUM_L1_CH);
   assign emit_code = use_job_code ? i_job_code : staged_code;
 
+  // A configuration commit keeps the channel's type, and a loop start is C/A
+  // with the code it sends to gnl_code
+  always_comb begin
+    emit_cfg = staged_cfg;
+    emit_cfg.code_len = emit_code.code_len;
+    if (op_r == OP_START) emit_cfg.sig = SIG_CA;
+    else if (kind_r == CMT_CFG) emit_cfg.sig = ch_sig;
+  end
+
   always_comb begin
     o_cmt_valid = (state_r == E_EMIT);
     o_cmt = '0;
     o_cmt.kind = kind_r;
     o_cmt.ch = ch_r;
     o_cmt.gen = emit_first_r ? gen_all[ch_r] + 1'b1 : gen_all[ch_r];
-    if (kind_r == CMT_CFG || kind_r == CMT_START) o_cmt.cfg = staged_cfg;
+    if (kind_r == CMT_CFG || kind_r == CMT_START) o_cmt.cfg = emit_cfg;
     if (kind_r == CMT_NCO || kind_r == CMT_START) begin
       o_cmt.nco = (op_r == OP_START) ? start_r.nco : staged_nco;
     end
@@ -646,10 +654,14 @@ module gnl_time_chan
     o_lcfg_ch = ch_r;
     o_lcfg = staged_loop;
 
-    o_reinit_valid = bump && (kind_r == CMT_NCO || kind_r == CMT_START);
+    // Every commit reinitializes the loop. A configuration commit sends a keep
+    // reinit, which only moves the loop's generation on, and a disable a full
+    // one with zero rates, which clears the channel's loop state.
+    o_reinit_valid = bump;
     o_reinit_ch = ch_r;
     o_reinit_gen = gen_all[ch_r] + 1'b1;
     o_reinit_nco = o_cmt.nco;
+    o_reinit_keep = (kind_r == CMT_CFG);
 
     o_seed_valid = (state_r == E_SEED);
     o_seed.l1_ch = ch_r;

@@ -97,10 +97,11 @@ module gnl_time_rec
     rec[8*0+:8] = REC_MEAS;
     rec[8*1+:8] = {7'd0, meas.band};
     rec[8*2+:8] = 8'(meas.ch);
-    rec[8*3+:8] = 8'(meas.gen);
+    rec[8*3+:8] = {2'd0, meas.sig, meas.gen};
     rec[8*4+:32] = meas.ms_count;
     rec[8*8+:64] = sc;
     rec[8*16+:16] = 16'(meas.code_chip);
+    rec[8*18+:8] = {meas.sec_known, 2'd0, meas.sec_chip};
     rec[8*20+:32] = meas.code_frac;
     rec[8*24+:32] = meas.carr_phase;
     rec[8*28+:32] = meas.carr_cycles;
@@ -113,9 +114,17 @@ module gnl_time_rec
     rec_t rec;
     rec = '0;
     rec[8*0+:8] = REC_CORR;
-    rec[8*1+:8] = {5'd0, corr.locked, corr.dump.partial, corr.dump.band};
+    rec[8*1+:8] = {
+      1'b0,
+      corr.dump.quarter,
+      corr.dump.jump_dir,
+      corr.dump.jump,
+      corr.locked,
+      corr.dump.partial,
+      corr.dump.band
+    };
     rec[8*2+:8] = 8'(corr.dump.ch);
-    rec[8*3+:8] = 8'(corr.dump.gen);
+    rec[8*3+:8] = {2'd0, corr.dump.sig, corr.dump.gen};
     rec[8*4+:32] = corr.dump.ms_count;
     rec[8*8+:64] = corr.dump.sc;
     rec[8*16+:32] = corr.dump.carr_phase;

@@ -47,6 +47,7 @@ module gnl_time_regs
     input  logic                            i_base_ack,
     input  logic                            i_base_err,
     input  logic            [         31:0] i_base_rdata,
+    input  logic            [ REFUSE_W-1:0] i_base_refuse,
     input  logic                            i_chan_ack,
     input  logic                            i_chan_err,
     input  logic            [         31:0] i_chan_rdata,
@@ -149,11 +150,6 @@ module gnl_time_regs
   assign o_rec_req = (state_r == ST_EXEC) && (target_r == TGT_REC) && strobe_ok_r;
 
   // Field bits of the read-write words, the rest are reserved and read as zero
-  localparam logic [31:0] FE_CFG0_MASK = 32'hFF01_7FFF;
-  localparam logic [31:0] FE_CFG1_MASK = 32'h00FF_FFFF;
-  localparam logic [31:0] IMIT_CFG0_MASK = 32'hFF0F_FF1F;
-  localparam logic [31:0] IMIT_CFG1_MASK = 32'h0000_01FF;
-  localparam logic [31:0] DEC_RQ_MASK = 32'hFF1F_FFFF;
   localparam logic [31:0] JOB_CTRL_MASK = 32'h007F_0F1F;
   localparam logic [31:0] JOB_HALF_MASK = 32'h0000_FFFF;
   localparam logic [31:0] JOB_CODE_MASK = 32'h3FFF_3FFF;
@@ -162,38 +158,32 @@ module gnl_time_regs
   localparam logic [31:0] JOB_DWELL_MASK = 32'h071F_777F;
 
   // Local registers
-  logic [ STATUS_W-1:0]       status_r;
-  logic [ STATUS_W-1:0]       irq_mask_r;
-  logic [ REFUSE_W-1:0]       refuse_r;
-  logic [          1:0]       ctrl_r;
-  logic [NUM_BANDS-1:0][31:0] fe_cfg0_r;
-  logic [NUM_BANDS-1:0][31:0] fe_cfg1_r;
-  logic [NUM_BANDS-1:0][31:0] imit_cfg0_r;
-  logic [NUM_BANDS-1:0][31:0] imit_cfg1_r;
-  logic [NUM_BANDS-1:0][31:0] imit_init_r;
-  logic [          2:0][31:0] dec_r;
-  logic [         11:0]       cmem_addr_r;
-  logic [         31:0]       job_ctrl_r;
-  logic [         31:0]       job_tag_r;
-  logic [         31:0]       job_poly_r;
-  logic [         31:0]       job_init_r;
-  logic [         31:0]       job_len_r;
-  logic [         31:0]       job_code_ctrl_r;
-  logic [         31:0]       job_rate_r;
-  logic [         31:0]       job_bins_r;
-  logic [         31:0]       job_dwell_r;
-  logic [         31:0]       job_alpha_r;
-  logic [         31:0]       job_timing_r;
+  logic [STATUS_W-1:0] status_r;
+  logic [STATUS_W-1:0] irq_mask_r;
+  logic [REFUSE_W-1:0] refuse_r;
+  logic [         1:0] ctrl_r;
+  logic [        11:0] cmem_addr_r;
+  logic [        31:0] job_ctrl_r;
+  logic [        31:0] job_tag_r;
+  logic [        31:0] job_poly_r;
+  logic [        31:0] job_init_r;
+  logic [        31:0] job_len_r;
+  logic [        31:0] job_code_ctrl_r;
+  logic [        31:0] job_rate_r;
+  logic [        31:0] job_bins_r;
+  logic [        31:0] job_dwell_r;
+  logic [        31:0] job_alpha_r;
+  logic [        31:0] job_timing_r;
 
-  logic                       local_ok;
-  logic                       local_ro;
-  logic [         31:0]       local_rdata;
-  logic                       local_we;
-  logic                       submit_hit;
-  logic [ REFUSE_W-1:0]       submit_refuse;
+  logic                local_ok;
+  logic                local_ro;
+  logic [        31:0] local_rdata;
+  logic                local_we;
+  logic                submit_hit;
+  logic [REFUSE_W-1:0] submit_refuse;
 
   // Job descriptor as staged
-  job_t                       staged_job;
+  job_t                staged_job;
 
   always_comb begin
     staged_job = '0;
@@ -258,10 +248,26 @@ module gnl_time_regs
   // Local read and write decode
   localparam int unsigned L5_CH_COUNT = EN_L5 ? NUM_L5_CH : 0;
 
-  logic       band_sel;
-  logic [5:0] band_off;
-  assign band_sel = addr_r[6];
-  assign band_off = addr_r[5:0];
+  logic        unit_ok;
+  logic        unit_ro;
+  logic [31:0] unit_rdata;
+
+  gnl_time_unit_regs u_unit_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr       (addr_r),
+      .i_wdata      (wdata_r),
+      .i_we         (local_we),
+      .o_rdata      (unit_rdata),
+      .o_ok         (unit_ok),
+      .o_ro         (unit_ro),
+      .i_fe_status  (i_fe_status),
+      .o_fe_cfg     (o_fe_cfg),
+      .i_imit_status(i_imit_status),
+      .o_imit_cfg   (o_imit_cfg),
+      .i_dec_status (i_dec_status),
+      .o_dec_cfg    (o_dec_cfg)
+  );
 
   always_comb begin
     local_ok = 1'b1;
@@ -294,68 +300,10 @@ module gnl_time_regs
           default: local_ok = 1'b0;
         endcase
       end
-      8'h01: begin
-        unique case (band_off)
-          FE_CFG0[5:0]: local_rdata = fe_cfg0_r[band_sel];
-          FE_CFG1[5:0]: local_rdata = fe_cfg1_r[band_sel];
-          FE_STATUS[5:0]: begin
-            local_rdata = {
-              15'd0,
-              i_fe_status[band_sel].saturated,
-              i_fe_status[band_sel].stuck,
-              i_fe_status[band_sel].agc_word
-            };
-            local_ro = 1'b1;
-          end
-          FE_DC[5:0]: begin
-            local_rdata = {16'(i_fe_status[band_sel].dc_q), 16'(i_fe_status[band_sel].dc_i)};
-            local_ro = 1'b1;
-          end
-          FE_HIST01[5:0], FE_HIST23[5:0], FE_HIST45[5:0], FE_HIST67[5:0]: begin
-            local_rdata = {
-              i_fe_status[band_sel].hist[{band_off[3:2], 1'b1}],
-              i_fe_status[band_sel].hist[{band_off[3:2], 1'b0}]
-            };
-            local_ro = 1'b1;
-          end
-          default: local_ok = 1'b0;
-        endcase
-        if (addr_r[7]) local_ok = 1'b0;
-      end
-      8'h02: begin
-        unique case (band_off)
-          IMIT_CFG0[5:0]: local_rdata = imit_cfg0_r[band_sel];
-          IMIT_CFG1[5:0]: local_rdata = imit_cfg1_r[band_sel];
-          IMIT_NOTCH_INIT[5:0]: local_rdata = imit_init_r[band_sel];
-          IMIT_BLANK_COUNT[5:0]: begin
-            local_rdata = i_imit_status[band_sel].blank_count;
-            local_ro = 1'b1;
-          end
-          IMIT_NOTCH_FREQ[5:0]: begin
-            local_rdata = i_imit_status[band_sel].notch_freq;
-            local_ro = 1'b1;
-          end
-          IMIT_NOTCH_DEPTH[5:0]: begin
-            local_rdata = i_imit_status[band_sel].notch_depth;
-            local_ro = 1'b1;
-          end
-          default: local_ok = 1'b0;
-        endcase
-        if (addr_r[7]) local_ok = 1'b0;
-      end
-      8'h03: begin
-        unique case (addr_r[7:0])
-          REG_DEC_L1_TRK[7:0]: local_rdata = dec_r[0];
-          REG_DEC_L1_ACQ[7:0]: local_rdata = dec_r[1];
-          REG_DEC_L5_TRK[7:0]: local_rdata = dec_r[2];
-          REG_DEC_STATUS[7:0]: begin
-            local_rdata = {
-              8'd0, i_dec_status.l5_trk_level, i_dec_status.l1_acq_level, i_dec_status.l1_trk_level
-            };
-            local_ro = 1'b1;
-          end
-          default: local_ok = 1'b0;
-        endcase
+      8'h01, 8'h02, 8'h03: begin
+        local_rdata = unit_rdata;
+        local_ok = unit_ok;
+        local_ro = unit_ro;
       end
       8'h04: begin
         unique case (addr_r[7:0])
@@ -416,6 +364,7 @@ module gnl_time_regs
   always_comb begin
     refuse_set = '0;
     if (local_we && submit_hit) refuse_set = submit_refuse;
+    if (i_base_ack) refuse_set = refuse_set | i_base_refuse;
     if (i_chan_ack) refuse_set = refuse_set | i_chan_refuse;
     if (i_rec_ack) refuse_set = refuse_set | i_rec_refuse;
   end
@@ -517,12 +466,6 @@ module gnl_time_regs
     if (!i_rst_n) begin
       ctrl_r <= '0;
       irq_mask_r <= '0;
-      fe_cfg0_r <= '0;
-      fe_cfg1_r <= '0;
-      imit_cfg0_r <= '0;
-      imit_cfg1_r <= '0;
-      imit_init_r <= '0;
-      dec_r <= '0;
       cmem_addr_r <= '0;
       job_ctrl_r <= JOB_CTRL_RESET;
       job_tag_r <= '0;
@@ -540,20 +483,6 @@ module gnl_time_regs
         8'h00: begin
           if (addr_r[7:0] == REG_CTRL[7:0]) ctrl_r <= wdata_r[1:0];
           if (addr_r[7:0] == REG_IRQ_MASK[7:0]) irq_mask_r <= wdata_r[STATUS_W-1:0];
-        end
-        8'h01: begin
-          if (band_off == FE_CFG0[5:0]) fe_cfg0_r[band_sel] <= wdata_r & FE_CFG0_MASK;
-          if (band_off == FE_CFG1[5:0]) fe_cfg1_r[band_sel] <= wdata_r & FE_CFG1_MASK;
-        end
-        8'h02: begin
-          if (band_off == IMIT_CFG0[5:0]) imit_cfg0_r[band_sel] <= wdata_r & IMIT_CFG0_MASK;
-          if (band_off == IMIT_CFG1[5:0]) imit_cfg1_r[band_sel] <= wdata_r & IMIT_CFG1_MASK;
-          if (band_off == IMIT_NOTCH_INIT[5:0]) imit_init_r[band_sel] <= wdata_r;
-        end
-        8'h03: begin
-          if (addr_r[7:0] == REG_DEC_L1_TRK[7:0]) dec_r[0] <= wdata_r & DEC_RQ_MASK;
-          if (addr_r[7:0] == REG_DEC_L1_ACQ[7:0]) dec_r[1] <= wdata_r & DEC_RQ_MASK;
-          if (addr_r[7:0] == REG_DEC_L5_TRK[7:0]) dec_r[2] <= wdata_r & DEC_RQ_MASK;
         end
         8'h04: begin
           if (addr_r[7:0] == REG_CMEM_ADDR[7:0]) cmem_addr_r <= wdata_r[11:0];
@@ -593,49 +522,9 @@ module gnl_time_regs
     end
   end
 
-  // Configuration outputs
+  // Control outputs
   assign o_meas_en = ctrl_r[CTRL_MEAS_EN_BIT];
   assign o_pps_en  = ctrl_r[CTRL_PPS_EN_BIT];
-
-  always_comb begin
-    o_fe_cfg   = '0;
-    o_imit_cfg = '0;
-    o_dec_cfg  = '0;
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      o_fe_cfg[band].dc_shift = fe_cfg0_r[band][FE_CFG0_DC_SHIFT_LSB+:4];
-      o_fe_cfg[band].agc_win_log2 = fe_cfg0_r[band][FE_CFG0_AGC_WIN_LOG2_LSB+:4];
-      o_fe_cfg[band].stuck_win_log2 = fe_cfg0_r[band][FE_CFG0_STUCK_WIN_LOG2_LSB+:4];
-      o_fe_cfg[band].agc_step = fe_cfg0_r[band][FE_CFG0_AGC_STEP_LSB+:3];
-      o_fe_cfg[band].agc_en = fe_cfg0_r[band][FE_CFG0_AGC_EN_BIT];
-      o_fe_cfg[band].agc_manual = fe_cfg0_r[band][FE_CFG0_AGC_MANUAL_LSB+:AGC_W];
-      o_fe_cfg[band].agc_target = fe_cfg1_r[band][FE_CFG1_AGC_TARGET_LSB+:HIST_W];
-      o_fe_cfg[band].agc_blank_limit = fe_cfg1_r[band][FE_CFG1_AGC_BLANK_LIMIT_LSB+:8];
-
-      o_imit_cfg[band].blank_en = imit_cfg0_r[band][IMIT_CFG0_BLANK_EN_BIT];
-      o_imit_cfg[band].notch_en = imit_cfg0_r[band][IMIT_CFG0_NOTCH_EN_LSB+:NUM_NOTCH];
-      o_imit_cfg[band].notch_track = imit_cfg0_r[band][IMIT_CFG0_NOTCH_TRACK_LSB+:NUM_NOTCH];
-      o_imit_cfg[band].blank_frac_log2 = imit_cfg0_r[band][IMIT_CFG0_BLANK_FRAC_LOG2_LSB+:4];
-      o_imit_cfg[band].notch_mu_log2 = imit_cfg0_r[band][IMIT_CFG0_NOTCH_MU_LOG2_LSB+:4];
-      o_imit_cfg[band].notch_rho_log2 = imit_cfg0_r[band][IMIT_CFG0_NOTCH_RHO_LOG2_LSB+:4];
-      o_imit_cfg[band].blank_holdoff = imit_cfg0_r[band][IMIT_CFG0_BLANK_HOLDOFF_LSB+:8];
-      o_imit_cfg[band].blank_thresh = imit_cfg1_r[band][IMIT_CFG1_BLANK_THRESH_LSB+:SMP_W-1];
-      o_imit_cfg[band].notch_freq_init = imit_init_r[band];
-    end
-
-    o_dec_cfg.l1_trk = unpack_rq(dec_r[0]);
-    o_dec_cfg.l1_acq = unpack_rq(dec_r[1]);
-    o_dec_cfg.l5_trk = unpack_rq(dec_r[2]);
-  end
-
-  function automatic rq_cfg_t unpack_rq(input logic [31:0] word);
-    rq_cfg_t cfg;
-    cfg = '0;
-    cfg.rq_target = word[DEC_RQ_TARGET_LSB+:16];
-    cfg.rq_loop_log2 = word[DEC_RQ_LOOP_LOG2_LSB+:4];
-    cfg.rq_freeze = word[DEC_RQ_FREEZE_BIT];
-    cfg.rq_manual = word[DEC_RQ_MANUAL_LSB+:8];
-    return cfg;
-  endfunction
 
   function automatic code_cfg_t unpack_code(input logic [31:0] poly, input logic [31:0] init,
                                             input logic [31:0] len, input logic [31:0] ctrl);

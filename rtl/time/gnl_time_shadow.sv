@@ -82,7 +82,7 @@ module gnl_time_shadow
       W_TAP01, W_TAP23, W_TAP45: return 32'h03FF_03FF;
       W_TAP6: return 32'h0003_03FF;
       W_POLY, W_INIT, W_LEN: return 32'h3FFF_3FFF;
-      W_CTRL: return 32'h0FFF_03FF;
+      W_CTRL: return 32'h0FFF_0FFF;
       W_LOOP: return 32'h001F_FFFF;
       default: return 32'hFFFF_FFFF;
     endcase
@@ -199,6 +199,7 @@ module gnl_time_shadow
     o_code.use_mem = stage_r[W_CTRL][CODE_CTRL_USE_MEM_BIT];
     o_code.mem_base = stage_r[W_CTRL][CODE_CTRL_MEM_BASE_LSB+:12];
     o_cfg.code_len = o_code.code_len;
+    o_cfg.sig = sig_type_e'(stage_r[W_CTRL][CH_CODE_CTRL_SIG_LSB+:CH_CODE_CTRL_SIG_W]);
 
     o_loop = '0;
     o_loop.pll_k1 = stage_r[W_PLL][CH_LOOP_PLL_K1_LSB+:16];
@@ -236,10 +237,15 @@ module gnl_time_shadow
     return (value >= lo) && (value <= hi);
   endfunction
 
+  // The E1 limits follow the shadow's type in every build, SIG_TYPE refuses the rest
+  logic shadow_e1;
+  int   spacing_max;
+  assign shadow_e1   = (o_cfg.sig == SIG_E1B) || (o_cfg.sig == SIG_E1C);
+  assign spacing_max = shadow_e1 ? int'(TAP_E1_MAX) : int'(TAP_SPACING_MAX);
+
   always_comb begin
-    o_taps_bad = !tap_in(o_cfg.tap_off[2], int'(TAP_SPACING_MIN), int'(TAP_SPACING_MAX)) ||
-        !tap_in(o_cfg.tap_off[4], -int'(TAP_SPACING_MAX), -int'(TAP_SPACING_MIN)) ||
-        (o_cfg.tap_off[3] != '0);
+    o_taps_bad = !tap_in(o_cfg.tap_off[2], int'(TAP_SPACING_MIN), spacing_max) ||
+        !tap_in(o_cfg.tap_off[4], -spacing_max, -int'(TAP_SPACING_MIN)) || (o_cfg.tap_off[3] != '0);
     if (EN_MPMON) begin
       for (int tap = 0; tap < NUM_TAPS; tap++) begin
         if (tap <= 1 || tap >= 5) begin
@@ -248,7 +254,8 @@ module gnl_time_shadow
         end
       end
     end
-    o_code_bad   = (o_code.code_len == '0) || (32'(o_code.code_len) > CODE_LEN_MAX);
+    if (shadow_e1) o_code_bad = 32'(o_code.code_len) != CODE_LEN_E1;
+    else o_code_bad = (o_code.code_len == '0) || (32'(o_code.code_len) > CODE_LEN_MAX);
     o_margin_bad = (o_start_sc < o_sc_margin);
   end
 
