@@ -3,6 +3,8 @@
 // of its SC, which fix the window boundaries. The histogram and the DC loop
 // both wait for the blank decision of gnl_imit and leave blanked samples out,
 // the DC loop by applying each sample's update when the next sample enters.
+// After a mostly blanked window the DC loop takes every sample of the next
+// window, so an offset above the blank threshold cannot hold it for good.
 module gnl_fe_band
   import gnl_pkg::*;
 (
@@ -42,6 +44,9 @@ module gnl_fe_band
   logic    late_valid;
   adc_iq_t late_raw;
   logic    late_end;
+  logic    window_full;
+  logic    dc_escape_r;
+  logic    loop_blank;
 
   // Raw codes wait for the blank decision. They enter a cycle ahead of the
   // registered sample output, hence the extra stage.
@@ -83,14 +88,16 @@ module gnl_fe_band
 
   // Blank decision of the previous sample. At a three-cycle gap it arrives
   // in the same cycle as the next sample, so it is taken straight from the
-  // port then, and from the held copy at any longer gap.
-  assign prev_blank = late_valid ? i_blank : prev_blank_r;
+  // port then, and from the held copy at any longer gap. The escape is folded
+  // in on arrival because it may change before the next sample enters.
+  assign loop_blank = i_blank && !dc_escape_r;
+  assign prev_blank = late_valid ? loop_blank : prev_blank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_blank_r <= 1'b0;
     end else if (late_valid) begin
-      prev_blank_r <= i_blank;
+      prev_blank_r <= loop_blank;
     end
   end
 
@@ -226,6 +233,10 @@ module gnl_fe_band
     end
   end
 
+  // A mostly blanked window publishes its full counts and puts the next
+  // window into the DC escape
+  assign window_full = blanked_r > blank_limit_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hist_pass_r   <= '0;
@@ -233,10 +244,12 @@ module gnl_fe_band
       hist_r        <= '0;
       blanked_r     <= '0;
       window_done_r <= 1'b0;
+      dc_escape_r   <= 1'b0;
     end else begin
       window_done_r <= late_valid && late_end;
       if (window_done_r) begin
-        hist_r      <= (blanked_r > blank_limit_r) ? hist_all_r : hist_pass_r;
+        hist_r      <= window_full ? hist_all_r : hist_pass_r;
+        dc_escape_r <= window_full;
         hist_pass_r <= '0;
         hist_all_r  <= '0;
         blanked_r   <= '0;
@@ -318,6 +331,7 @@ module gnl_fe_band
     o_status.hist      = hist_r;
     o_status.stuck     = stuck_r;
     o_status.saturated = saturated_r;
+    o_status.dc_escape = dc_escape_r;
     o_status.dc_i      = dc_i;
     o_status.dc_q      = dc_q;
   end
@@ -366,6 +380,19 @@ module gnl_fe_band
       {acc_i_r, acc_q_r}
   ))
   else $error("gnl_fe_band: DC estimate moved without an update of a passed sample");
+
+  // DC escape
+  a_escape_at_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_done_r |=> $stable(dc_escape_r))
+  else $error("gnl_fe_band: DC escape changed inside a window");
+
+  a_escape_before_next_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid && late_end |=> !late_valid [* 2])
+  else $error("gnl_fe_band: blank decision arrived before the DC escape of its window was set");
+
+  a_escape_takes_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid && dc_escape_r |=> !prev_blank_r)
+  else $error("gnl_fe_band: DC loop held a sample during the escape");
 `endif
 
 endmodule
