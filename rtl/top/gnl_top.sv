@@ -413,6 +413,11 @@ module gnl_top
     .o_busy      (det_busy)
   );
 
+  // Galileo E1 globals from gnl_time
+  logic [         31:0] e1_sec_code;
+  logic [SEC_LEN_W-1:0] e1_sec_len;
+  logic [   BUMP_W-1:0] e1_jump_limit;
+
   // Tracking datapath
   logic                  cmt_valid;
   trk_cmt_t              cmt;
@@ -475,7 +480,8 @@ module gnl_top
     .o_overrun       (trk_overrun),
     .o_late_upd      (trk_late_upd),
     .o_dump_drop     (trk_dump_drop),
-    .o_ch_enabled    (ch_enabled)
+    .o_ch_enabled    (ch_enabled),
+    .i_sec_len       (e1_sec_len)
   );
 
   // Loop engine
@@ -486,6 +492,7 @@ module gnl_top
   logic [  CH_W-1:0]   reinit_ch;
   logic [ GEN_W-1:0]   reinit_gen;
   nco_set_t            reinit_nco;
+  logic                reinit_keep;
   logic                seed_valid;
   seed_req_t           seed;
   logic                seed_ready;
@@ -523,6 +530,7 @@ module gnl_top
     .i_reinit_ch   (reinit_ch),
     .i_reinit_gen  (reinit_gen),
     .i_reinit_nco  (reinit_nco),
+    .i_reinit_keep (reinit_keep),
     .i_ho_valid    (ho_valid),
     .i_ho          (ho),
     .o_ho_ready    (ho_ready),
@@ -539,7 +547,10 @@ module gnl_top
     .i_stat_req    (stat_req),
     .i_stat_ch     (stat_ch),
     .o_stat_valid  (stat_valid),
-    .o_stat        (stat)
+    .o_stat        (stat),
+    .i_sec_code    (e1_sec_code),
+    .i_sec_len     (e1_sec_len),
+    .i_jump_limit  (e1_jump_limit)
   );
 
   // Host interface, time base and records
@@ -642,6 +653,7 @@ module gnl_top
     .o_reinit_ch     (reinit_ch),
     .o_reinit_gen    (reinit_gen),
     .o_reinit_nco    (reinit_nco),
+    .o_reinit_keep   (reinit_keep),
     .o_seed_valid    (seed_valid),
     .o_seed          (seed),
     .i_seed_ready    (seed_ready),
@@ -655,7 +667,10 @@ module gnl_top
     .o_stat_req      (stat_req),
     .o_stat_ch       (stat_ch),
     .i_stat_valid    (stat_valid),
-    .i_stat          (stat)
+    .i_stat          (stat),
+    .o_e1_sec_code   (e1_sec_code),
+    .o_e1_sec_len    (e1_sec_len),
+    .o_e1_jump_limit (e1_jump_limit)
   );
 
 endmodule
