@@ -34,10 +34,92 @@ class DcLoop:
     def output(self, code):
         return 16 * int(code) - ((self.lagged + 2 ** 14) >> 15)
 
-    def update(self, code, blank):
+    def update(self, code, blank, escape=0):
         self.lagged = self.acc
-        if self.shift and not blank:
+        if self.shift and (not blank or escape):
             self.acc += (16 * int(code) * 2 ** 15 - self.acc) >> self.shift
+
+
+class DcEscape:
+    """Escape flag of one band, set for the window after a mostly blanked histogram window."""
+
+    def __init__(self, win_log2=0, blank_limit=0):
+        self.mask = (1 << win_log2) - 1
+        self.limit = (blank_limit << win_log2) >> 8
+        self.blanked = 0
+        self.flag = 0
+
+    def step(self, sc, blank):
+        """Flag of sample sc, then the count of its window."""
+        flag = self.flag
+        self.blanked += int(blank)
+        if sc & self.mask == self.mask:
+            self.flag = int(self.blanked > self.limit)
+            self.blanked = 0
+        return flag
+
+
+def recovery_bound(shift, win_log2, thresh, holdoff, error, noise=0, blank_limit=0, pulses=None):
+    """Samples from the start of the blanking until the escape has ended and the error is within thresh.
+
+    error is the larger of the I and Q errors at the first blanked sample, and noise the largest excursion
+    of the codes about their mean, both in sample LSBs. pulses holds the length, period and largest distance
+    from the offset (in LSBs) of a pulse train that runs through the escape, or None.
+    """
+    margin = thresh - noise
+    extra = 0
+    if pulses:
+        length, period, distance = pulses
+        a = 1 - 2.0 ** -shift
+        margin -= distance * (1 - a ** length) / (1 - a ** period)
+        extra = (blank_limit << win_log2) >> 8
+    if margin <= 0:
+        raise ValueError(f"no bound: noise and pulses leave no margin under a threshold of {thresh}")
+    settle = math.ceil(2 ** shift * math.log(error / margin)) if error > margin else 0
+    return 3 * (1 << win_log2) + extra + settle + holdoff
+
+
+def event_bound(pulse, start, train, shift, win_log2, blank_limit, thresh, holdoff, error, noise):
+    """Recovery bound from sample start, taking in the pulse train when one of its pulses arrives inside
+    the bound without it.
+
+    An error within thresh less the noise blanks nothing but the pulses, so the loop holds on them and
+    the bound without pulses stands.
+    """
+    bound = recovery_bound(shift, win_log2, thresh, holdoff, error, noise)
+    if train and error > thresh - noise and np.any(pulse[start:start + bound]):
+        bound = recovery_bound(shift, win_log2, thresh, holdoff, error, noise, blank_limit, train)
+    return bound
+
+
+def dc_recovery(codes, out, blank, escape, pulse, start, stop, thresh, holdoff):
+    """Recovery of one band from sample start, looked at up to stop (exclusive).
+
+    codes and out hold the I and Q codes and DC-removed outputs, blank the blank decisions seen, escape the
+    escape flags, pulse the samples of the pulse train. The mean of each component is taken over the
+    samples from start to stop outside the pulses. Returns the error and noise at start in LSBs, and the
+    offsets from start after which the escape stays off, the blanking follows the pulses alone and every
+    estimate stays within thresh less the noise (recovered) or within half an ADC step (settled), or None,
+    and the largest distance of a pulse code from the mean.
+    """
+    codes = np.asarray(codes[start:stop], dtype=np.int64)
+    dc = 16 * codes - np.asarray(out[start:stop], dtype=np.int64)
+    pulse = np.asarray(pulse, dtype=bool)
+    quiet = ~pulse[start:stop]
+    mean = 16 * codes[quiet].mean(axis=0)
+    noise = float(np.abs(16 * codes[quiet] - mean).max())
+    error = float(np.abs(mean - dc[0]).max())
+    loud = pulse[start:stop]
+    distance = float(np.abs(16 * codes[loud] - mean).max()) if loud.any() else 0.0
+    pulse_blank = np.array([pulse[max(0, n - holdoff):n + 1].any() for n in range(start, stop)])
+    common = (np.asarray(escape[start:stop]) == 0) & (np.asarray(blank[start:stop]) == pulse_blank)
+    offsets = []
+    for tolerance in (thresh - noise, 8):
+        good = common & np.all(np.abs(dc - mean) <= tolerance, axis=1)
+        bad = np.nonzero(~good)[0]
+        last = bad[-1] + 1 if len(bad) else 0
+        offsets.append(None if last >= stop - start else int(last))
+    return error, noise, offsets[0], offsets[1], distance
 
 
 def dc_removal(codes, shift):
@@ -53,17 +135,23 @@ def dc_removal(codes, shift):
     return out
 
 
-def dc_removal_blanked(ci, cq, shift, imit):
-    """DC removal of one band run sample by sample with its blanker, which decides on the DC-removed sample."""
+def dc_removal_blanked(ci, cq, shift, imit, win_log2=0, blank_limit=0):
+    """DC removal of one band run sample by sample with its blanker, which decides on the DC-removed sample.
+
+    Row n is SC n. The escape flag of each sample is returned as a fourth column of the blanker output.
+    """
     loops = (DcLoop(shift), DcLoop(shift))
+    escape = DcEscape(win_log2, blank_limit)
     fe = np.empty((len(ci), 2), dtype=np.int64)
     cleaned = np.empty((len(ci), 3), dtype=np.int64)
+    flags = np.empty(len(ci), dtype=np.int64)
     for n, (a, b) in enumerate(zip(ci, cq)):
         fe[n] = loops[0].output(a), loops[1].output(b)
         cleaned[n] = imit.step(int(fe[n, 0]), int(fe[n, 1]))
-        loops[0].update(a, cleaned[n, 2])
-        loops[1].update(b, cleaned[n, 2])
-    return fe, cleaned
+        flags[n] = escape.step(n, cleaned[n, 2])
+        loops[0].update(a, cleaned[n, 2], flags[n])
+        loops[1].update(b, cleaned[n, 2], flags[n])
+    return fe, cleaned, flags
 
 
 def time_marks(marks):
@@ -313,11 +401,14 @@ def first_capture_sc(sc_after):
 class SamplePath:
     """Both bands from ADC codes (one row per SC) to pairs and acquisition samples."""
 
-    def __init__(self, dc_shift=(0, 0), imit=(IMIT_OFF, IMIT_OFF), rq=None, en_l5=True):
+    def __init__(self, dc_shift=(0, 0), imit=(IMIT_OFF, IMIT_OFF), rq=None, en_l5=True, win_log2=(0, 0),
+                 blank_limit=(0, 0)):
         self.dc_shift = dc_shift
         self.imit_cfg = imit
         self.rq = rq or {name: dict(freeze=1, manual=32) for name in ("l1_trk", "l1_acq", "l5_trk")}
         self.en_l5 = en_l5
+        self.win_log2 = win_log2
+        self.blank_limit = blank_limit
 
     def run(self, codes):
         """codes is an (N, 4) array of l1_i, l1_q, l5_i, l5_q, row n being SC n."""
@@ -328,14 +419,18 @@ class SamplePath:
             cq = codes[:, 2 * band_index + 1]
             imit = Imit(self.imit_cfg[band_index])
             if imit.cfg["blank_en"]:
-                fe, cleaned = dc_removal_blanked(ci, cq, self.dc_shift[band_index], imit)
+                fe, cleaned, escape = dc_removal_blanked(ci, cq, self.dc_shift[band_index], imit,
+                                                         self.win_log2[band_index], self.blank_limit[band_index])
             else:
+                # Nothing is blanked, so no window starts the escape
                 fe = np.stack([dc_removal(ci, self.dc_shift[band_index]),
                                dc_removal(cq, self.dc_shift[band_index])], axis=1)
                 cleaned = imit.run(fe[:, 0], fe[:, 1])
+                escape = np.zeros(len(ci), dtype=np.int64)
             out[f"{band}_fe"] = fe
             out[f"{band}_imit"] = cleaned
             out[f"{band}_imit_state"] = imit
+            out[f"{band}_escape"] = escape
         i, q, b = (out["l1_imit"][:, k] for k in range(3))
         trk = Requantizer(**self.rq["l1_trk"]).run(*integrate(i, q, b, 10, 5))
         acq = Requantizer(**self.rq["l1_acq"]).run(*integrate(i, q, b, 20, 10))

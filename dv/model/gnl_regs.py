@@ -161,6 +161,103 @@ def reset_loop(band):
     return words, cfg
 
 
+
+def bit_fields(text):
+    """Fields of a description such as "[3:0] generation, [5:4] signal type": name -> (lsb, width)."""
+    fields = {}
+    for high, low, name in re.findall(r"\[(\d+)(?::(\d+))?\]\s+([^,\[]+)", text):
+        low = int(low) if low else int(high)
+        fields[name.strip()] = (low, int(high) - low + 1)
+    return fields
+
+
+def line_index(lines, pattern):
+    """Index of the first line that matches pattern."""
+    for index, line in enumerate(lines):
+        if re.match(pattern, line):
+            return index
+    raise ValueError(f"no line matches {pattern!r}")
+
+
+def record_table(text, title):
+    """Rows of the record table after the paragraph that starts with title: byte -> field text."""
+    lines = text.splitlines()
+    start = line_index(lines, re.escape(title))
+    rows = {}
+    for line in lines[start:]:
+        match = re.match(r"^(\d+)\s+(\d+)\s+(.+)$", line)
+        if match:
+            rows[int(match.group(1))] = match.group(3).strip()
+        elif rows and line.startswith("===="):
+            break
+    if not rows:
+        raise ValueError(f"no table after {title!r}")
+    return rows
+
+
+def record_field(rows, name):
+    """Byte, lsb and width of a named field in a record table."""
+    hits = [(byte, bit_fields(text)[name]) for byte, text in rows.items() if name in bit_fields(text)]
+    if len(hits) != 1:
+        raise ValueError(f"field {name!r} found {len(hits)} times")
+    byte, (lsb, width) = hits[0]
+    return byte, lsb, width
+
+
+def e1_layout(path=INTERFACE):
+    """E1 signal types, register fields and record fields, named as in include/gnl_regs.h."""
+    text = pathlib.Path(path).read_text()
+    values = {}
+
+    # Signal types
+    lines = text.splitlines()
+    start = line_index(lines, r"Type\s+Signal\s+Code setup")
+    names = {"C/A": "CA", "E1-B": "E1B", "E1-C": "E1C", "none": "NONE"}
+    for line in lines[start + 2:]:
+        match = re.match(r"^(\d+)\s+(\S+)\s", line)
+        if not match:
+            break
+        values[f"SIG_TYPE_{names[match.group(2)]}"] = int(match.group(1))
+    if len(values) != len(names):
+        raise ValueError(f"signal type table has {sorted(values)}")
+
+    def put(prefix, lsb, width, bit=False):
+        if bit:
+            if width != 1:
+                raise ValueError(f"{prefix} is {width} bits wide")
+            values[f"{prefix}_BIT"] = lsb
+        else:
+            values[f"{prefix}_LSB"] = lsb
+            values[f"{prefix}_W"] = width
+
+    # Register fields
+    registers = {row[1]: row[4] for table in parse_tables(text) for row in table}
+    put("CH_CODE_CTRL_SIG", *bit_fields(registers["CH_CODE_CTRL"])["sig_type"])
+    put("CH_STATE_SIG", *bit_fields(registers["CH_STATE"])["signal type of the last start"])
+    stat = bit_fields(registers["CH_STAT_E1"])
+    put("CH_STAT_E1_JUMPS", *stat["jumps"])
+    put("CH_STAT_E1_JUMP_DIR", *stat["jump_dir"], bit=True)
+    put("CH_STAT_E1_SEC_KNOWN", *stat["sec_known"], bit=True)
+    put("CH_STAT_E1_BUMP", *stat["bump"])
+    put("CH_STAT_E1_SEC_CHIP", *stat["sec_chip"])
+
+    # Record fields, bit positions within their byte
+    meas = record_table(text, "Measurement record (type 0x02)")
+    corr = record_table(text, "Correlation record (type 0x03)")
+    for prefix, rows, field, byte_name, bit in (
+            ("REC_MEAS_SIG", meas, "signal type", "REC_MEAS_SIG_BYTE", False),
+            ("REC_MEAS_SEC_CHIP", meas, "secondary chip", "REC_MEAS_SEC_BYTE", False),
+            ("REC_MEAS_SEC_KNOWN", meas, "secondary chip known", "REC_MEAS_SEC_BYTE", True),
+            ("REC_CORR_JUMP", corr, "jump", "REC_CORR_FLAGS_BYTE", True),
+            ("REC_CORR_JUMP_DIR", corr, "jump direction", "REC_CORR_FLAGS_BYTE", True),
+            ("REC_CORR_QUARTER", corr, "quarter", "REC_CORR_FLAGS_BYTE", False),
+            ("REC_CORR_SIG", corr, "signal type", "REC_CORR_SIG_BYTE", False)):
+        byte, lsb, width = record_field(rows, field)
+        if values.setdefault(byte_name, byte) != byte:
+            raise ValueError(f"{field!r} is in byte {byte}, not in byte {values[byte_name]}")
+        put(prefix, lsb, width, bit)
+    return values
+
 if __name__ == "__main__":
     params = dict(NUM_LANES=8, NUM_L1_CH=2, NUM_L5_CH=1, EN_L5=1, EN_MPMON=1, CODE_CHIPS=1023, JOB_DEPTH=8)
     for reg in register_map(params):

@@ -1,4 +1,6 @@
-"""Test signals for the front ends: GPS C/A codes, noise, tones and pulses."""
+"""Test signals for the front ends: GPS C/A and Galileo E1 codes, noise, tones and pulses."""
+
+import math
 
 import numpy as np
 
@@ -36,6 +38,117 @@ def code_samples(chips, count, code_phase_chips=0.0, doppler_hz=0.0, fs=SAMPLE_R
     position = code_phase_chips + np.arange(count) * rate / fs
     index = np.floor(position).astype(np.int64) % len(chips)
     return 1.0 - 2.0 * chips[index]
+
+
+# Galileo E1 open service
+SIG_CA, SIG_E1B, SIG_E1C = 0, 1, 2
+E1_CHIPS = 4092
+E1_SEC_CHIPS = 25
+
+# CBOC(6,1,1/11) weights of the BOC(1,1) and BOC(6,1) subcarriers
+CBOC_A = math.sqrt(10.0 / 11.0)
+CBOC_B = math.sqrt(1.0 / 11.0)
+
+# E1-C secondary code CS25 (Galileo OS SIS ICD, secondary codes), chip k in bit k, 1 for a chip of -1
+E1C_SECONDARY = 0x09B501C
+
+
+def e1_code(rng):
+    """A random 4,092-chip primary code as 0/1 chips."""
+    return rng.integers(0, 2, E1_CHIPS, dtype=np.uint8)
+
+
+def secondary_chips(word=E1C_SECONDARY, length=E1_SEC_CHIPS):
+    """Secondary code chips (0/1) from a register word, chip k in bit k."""
+    return np.array([(word >> k) & 1 for k in range(length)], dtype=np.uint8)
+
+
+def subcarrier_weights(component):
+    """Weights of the BOC(1,1) and BOC(6,1) parts. SIG_CA stands for the plain BOC(1,1) replica."""
+    if component == SIG_E1B:
+        return CBOC_A, CBOC_B
+    if component == SIG_E1C:
+        return CBOC_A, -CBOC_B
+    return 1.0, 0.0
+
+
+def cboc_subcarrier(position, component):
+    """Sine-phased subcarrier at code positions, +1 on the first half of each chip for BOC(1,1)
+    and on the first twelfth for BOC(6,1)."""
+    frac = np.asarray(position, dtype=np.float64) % 1.0
+    slow = np.where(frac < 0.5, 1.0, -1.0)
+    fast = np.where(np.floor(frac * 12.0) % 2 == 0, 1.0, -1.0)
+    weight_slow, weight_fast = subcarrier_weights(component)
+    return weight_slow * slow + weight_fast * fast
+
+
+def cboc_integral(u, component):
+    """Integral of the subcarrier from the start of a chip to u chips (0 to 1)."""
+    u = np.asarray(u, dtype=np.float64)
+    slow = np.where(u < 0.5, u, 1.0 - u)
+    tooth = np.mod(u, 1.0 / 6.0)
+    fast = np.where(tooth < 1.0 / 12.0, tooth, 1.0 / 6.0 - tooth)
+    weight_slow, weight_fast = subcarrier_weights(component)
+    return np.where(u >= 1.0, 0.0, weight_slow * slow + weight_fast * fast)
+
+
+def e1_chip_values(chips, whole, component, symbols=None, secondary=None):
+    """Chip values (+1/-1) at whole chip indices, times the code period's data
+    symbol (+1/-1, E1-B) or secondary chip (0/1, E1-C).
+
+    Code period p covers chips 4,092p to 4,092p + 4,091, so a symbol or a
+    secondary chip starts with the code.
+    """
+    chips = np.asarray(chips)
+    whole = np.asarray(whole, dtype=np.int64)
+    value = 1.0 - 2.0 * chips[whole % len(chips)]
+    period = np.floor_divide(whole, len(chips))
+    if component == SIG_E1B and symbols is not None:
+        symbols = np.asarray(symbols, dtype=np.float64)
+        value = value * symbols[period % len(symbols)]
+    if component == SIG_E1C and secondary is not None:
+        secondary = np.asarray(secondary)
+        value = value * (1.0 - 2.0 * secondary[period % len(secondary)])
+    return value
+
+
+def e1_values(chips, position, component, symbols=None, secondary=None):
+    """E1-B or E1-C (or with SIG_CA the BOC(1,1) replica) at code positions in chips."""
+    position = np.asarray(position, dtype=np.float64)
+    whole = np.floor(position).astype(np.int64)
+    return e1_chip_values(chips, whole, component, symbols, secondary) * cboc_subcarrier(position, component)
+
+
+def e1_interval_mean(chips, start, end, component, symbols=None, secondary=None):
+    """Mean of E1-B or E1-C (or the BOC(1,1) replica) over each interval [start, end)
+    of code positions, for intervals shorter than a chip."""
+    start = np.asarray(start, dtype=np.float64)
+    end = np.asarray(end, dtype=np.float64)
+    if np.any(end - start >= 1.0) or np.any(end <= start):
+        raise ValueError("intervals must be shorter than a chip and not empty")
+    first = np.floor(start)
+    last = np.floor(end)
+    head = e1_chip_values(chips, first.astype(np.int64), component, symbols, secondary)
+    tail = e1_chip_values(chips, last.astype(np.int64), component, symbols, secondary)
+    from_start = cboc_integral(start - first, component)
+    to_end = cboc_integral(end - last, component)
+    inside = np.where(last == first, head * (to_end - from_start), tail * to_end - head * from_start)
+    return inside / (end - start)
+
+
+def e1_signal(count, chips, component, cn0_dbhz, doppler_hz=0.0, code_phase_chips=0.0, phase=0.0,
+              symbols=None, secondary=None, sigma=1.0, fs=SAMPLE_RATE):
+    """Complex baseband of one E1 component.
+
+    Each sample is the waveform's mean over its own interval, a plain stand-in
+    for the RF filter ahead of the ADC.
+    """
+    rate = CHIP_RATE * (1.0 + doppler_hz / 1575.42e6)
+    edges = code_phase_chips + np.arange(count + 1) * rate / fs
+    value = e1_interval_mean(chips, edges[:-1], edges[1:], component, symbols, secondary)
+    n = np.arange(count)
+    carrier = np.exp(1j * (2 * np.pi * doppler_hz * n / fs + phase))
+    return amplitude_for_cn0(cn0_dbhz, sigma, fs) * value * carrier
 
 
 def noise(rng, count, sigma=1.0):

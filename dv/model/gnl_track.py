@@ -35,6 +35,9 @@ TAPS = [192, 64, 128, 0, -128, -64, -192]
 L5_CODE = dict(poly_a=0x1B00, poly_b=0x18ED, init_a=0x1FFF, stages_a=13, stages_b=13, len_a=8190, code_len=10230,
                out_inv=0, use_mem=0, mem_base=0)
 
+# E1 globals at their register reset values
+E1_RESET = dict(sec_code=0, sec_len=0, jump_limit=6)
+
 # Earliest start after the first file sample, clear of the start margin
 START_AFTER = 6000
 
@@ -111,12 +114,20 @@ def band_signal(channels, band, count, rng, sigma):
         # so it takes the chip in the middle. An L5 sample spans a quarter chip.
         chips = code_chips(channel)
         position = code_position(channel, k + 0.5)
-        period = np.floor(position / len(chips)).astype(np.int64)
-        value = 1.0 - 2.0 * chips[np.floor(position).astype(np.int64) % len(chips)]
-        if channel.get("bits"):
-            # Data edges fall on code epochs, 20 code periods a bit
-            bits = np.asarray(channel["bits"], dtype=np.float64)
-            value = value * bits[(period // 20) % len(bits)]
+        kind = channel.get("sig", sig.SIG_CA)
+        if kind != sig.SIG_CA:
+            # An E1 sample takes the waveform's mean over its interval, as the
+            # RF filter would smooth the BOC(6,1) part
+            start = code_position(channel, k)
+            end = code_position(channel, k + 1)
+            value = sig.e1_interval_mean(chips, start, end, kind, channel.get("symbols"), channel.get("secondary"))
+        else:
+            period = np.floor(position / len(chips)).astype(np.int64)
+            value = 1.0 - 2.0 * chips[np.floor(position).astype(np.int64) % len(chips)]
+            if channel.get("bits"):
+                # Data edges fall on code epochs, 20 code periods a bit
+                bits = np.asarray(channel["bits"], dtype=np.float64)
+                value = value * bits[(period // 20) % len(bits)]
         phase = 2 * np.pi * channel["doppler"] * k / FS + channel["carrier_phase"]
         x += sig.amplitude_for_cn0(channel["cn0"], sigma, FS) * value * np.exp(1j * phase)
     return x
@@ -175,47 +186,91 @@ def sample_path_pairs(codes, en_l5=True, dc_shift=DC_SHIFT):
     return {0: out["l1_pairs"], 1: out.get("l5_pairs")}
 
 
-def run_channels(channels, starts, pairs, last_pair, params):
+def loop_update(ch, upd):
+    """A loop model update tuple as the fields the tracking model and the trace carry."""
+    _, gen, carr_rate, code_rate, jump, jump_dir, sec_known, sec_offset = upd
+    return dict(ch=ch, gen=gen, carr_rate=carr_rate, code_rate=code_rate, jump=jump, jump_dir=jump_dir,
+                sec_known=sec_known, sec_offset=sec_offset)
+
+
+def loop_commit(loop, ch, kind, gen, carr_rate=0, code_rate=0):
+    """The reinit that gnl_time sends the loop engine with a commit. A configuration commit sends a keep reinit,
+    which only moves the generation on, and every other commit a full one with its rates."""
+    if kind == tm.CMT_CFG:
+        loop.keep(ch, gen)
+    else:
+        loop.reinit(ch, gen, carr_rate, code_rate)
+
+
+def loop_engine(params, e1=None):
+    """The loop engine model of a build with its E1 globals. Returns the globals, reset values filled in, and the
+    model."""
+    e1 = dict(E1_RESET, **(e1 or {}))
+    loop = lm.LoopModel(params["NUM_L1_CH"], params["NUM_L5_CH"], bool(params["EN_L5"]), bool(params["EN_MPMON"]))
+    loop.globals(e1["sec_code"], e1["sec_len"], e1["jump_limit"])
+    return e1, loop
+
+
+def start_channel(loop, channel, start, params, e1):
+    """A channel's tracking model after its start commit, with its loop configured and reinitialized to the
+    start's rates. start may override the table's rates, generation and signal type."""
+    ch = channel["ch"]
+    carr, code = rate_words(channel)
+    carr, code = start.get("carr_rate", carr), start.get("code_rate", code)
+    gen = start.get("gen", channel["gen"])
+    model = tm.Channel(ch, channel["band"], [int(c) for c in code_chips(channel)], en_mpmon=bool(params["EN_MPMON"]),
+                       sec_len=e1["sec_len"])
+    cfg = dict(tap_off=tap_words(channel["taps"]), code_len=channel["code"]["code_len"],
+               rec_corr=channel.get("rec_corr", 0), rec_meas=channel.get("rec_meas", 0),
+               sig=start.get("sig", channel.get("sig", sig.SIG_CA)))
+    nco = dict(carr_rate=carr, code_rate=code, carr_phase=start["carr_phase"], code_frac=start["code_frac"])
+    model.commit(tm.CMT_START, gen, cfg=cfg, nco=nco, start_sc=start["start_sc"])
+    loop.lcfg(ch, channel["loop"])
+    if "handoff" in start:
+        loop.handoff(*start["handoff"])
+    loop.reinit(ch, gen, carr, code)
+    return model
+
+
+def run_channels(channels, starts, pairs, last_pair, params, e1=None, meas_sc=()):
     """Dumps and loop updates of every channel, pair by pair.
 
     An update is handed to the tracking model as soon as its dump is taken,
     which is how the design behaves while the loop engine answers within an
-    epoch. Returns per channel the dumps, the updates and the lock flag and
-    C/N0 that go with each dump's correlation record."""
-    loop = lm.LoopModel(params["NUM_L1_CH"], params["NUM_L5_CH"], bool(params["EN_L5"]), bool(params["EN_MPMON"]))
+    epoch. e1 holds the E1 globals (sec_code, sec_len, jump_limit) and meas_sc
+    the measurement epochs. Returns per channel the dumps, the updates, the
+    lock flag and C/N0 that go with each dump's correlation record, and the
+    measurement records' fields."""
+    e1, loop = loop_engine(params, e1)
+    epochs = set(meas_sc)
     out = {}
     for channel in channels:
         ch = channel["ch"]
         band = channel["band"]
         start = starts[ch]
-        carr, code = rate_words(channel)
-        carr, code = start.get("carr_rate", carr), start.get("code_rate", code)
-        gen = start.get("gen", channel["gen"])
-        model = tm.Channel(ch, band, [int(c) for c in code_chips(channel)], en_mpmon=bool(params["EN_MPMON"]))
-        cfg = dict(tap_off=tap_words(channel["taps"]), code_len=channel["code"]["code_len"], rec_corr=0,
-                   rec_meas=0)
-        nco = dict(carr_rate=carr, code_rate=code, carr_phase=start["carr_phase"], code_frac=start["code_frac"])
-        model.commit(tm.CMT_START, gen, cfg=cfg, nco=nco, start_sc=start["start_sc"])
-        loop.lcfg(ch, channel["loop"])
-        if "handoff" in start:
-            loop.handoff(*start["handoff"])
-        loop.reinit(ch, gen, carr, code)
+        model = start_channel(loop, channel, start, params, e1)
         step = BANDS[band]["pair_samples"]
         updates = []
         corr = []
+        meas = []
         taken = 0
         for n in range(start["start_sc"] // step, last_pair[band] + 1):
-            model.service(pair_fields(int(pairs[band][n])), n * step)
+            sc = n * step
+            before = len(model.meas)
+            model.service(pair_fields(int(pairs[band][n])), sc, sc if sc in epochs else None)
+            if len(model.meas) > before:
+                meas.append(dict(model.meas[-1], epoch_sc=sc))
             while taken < len(model.dumps):
                 dump = model.dumps[taken]
                 taken += 1
                 result = loop.dump(dump)
                 corr.append(result["corr"])
                 if result["upd"] is not None:
-                    _, gen, carr_rate, code_rate = result["upd"]
-                    updates.append(dict(ch=ch, gen=gen, carr_rate=carr_rate, code_rate=code_rate))
-                    model.update(gen, carr_rate, code_rate)
-        out[ch] = dict(dumps=model.dumps, updates=updates, corr=corr)
+                    update = loop_update(ch, result["upd"])
+                    updates.append(update)
+                    model.update(update["gen"], update["carr_rate"], update["code_rate"], update["jump"],
+                                 update["jump_dir"], update["sec_known"], update["sec_offset"])
+        out[ch] = dict(dumps=model.dumps, updates=updates, corr=corr, meas=meas, status=loop.status(ch))
     return out
 
 
@@ -223,9 +278,10 @@ def corr_record(dump, locked, cn0):
     """Correlation record bytes of doc/interface.rst from a dump and the loop's lock and C/N0."""
     out = bytearray(64)
     out[0] = 0x03
-    out[1] = dump["band"] | (dump["partial"] << 1) | (int(locked) << 2)
+    out[1] = (dump["band"] | (dump["partial"] << 1) | (int(locked) << 2) | (dump.get("jump", 0) << 3)
+              | (dump.get("jump_dir", 0) << 4) | (dump.get("quarter", 0) << 5))
     out[2] = dump["ch"]
-    out[3] = dump["gen"]
+    out[3] = dump["gen"] | (dump.get("sig", 0) << 4)
     out[4:8] = (dump["ms_count"] & M32).to_bytes(4, "little")
     out[8:16] = (dump["sc"] & ((1 << 64) - 1)).to_bytes(8, "little")
     out[16:20] = (dump["carr_phase"] & M32).to_bytes(4, "little")
@@ -233,4 +289,20 @@ def corr_record(dump, locked, cn0):
     for k in range(7):
         out[22 + 6 * k:25 + 6 * k] = (dump["tap_i"][k] & 0xFFFFFF).to_bytes(3, "little")
         out[25 + 6 * k:28 + 6 * k] = (dump["tap_q"][k] & 0xFFFFFF).to_bytes(3, "little")
+    return bytes(out)
+
+
+def meas_record(meas):
+    """Measurement record bytes of doc/interface.rst from the tracking model's epoch fields."""
+    out = bytearray(64)
+    out[0] = 0x02
+    out[1] = meas["band"]
+    out[2] = meas["ch"]
+    out[3] = meas["gen"] | (meas.get("sig", 0) << 4)
+    out[4:8] = (meas["ms_count"] & M32).to_bytes(4, "little")
+    out[8:16] = (meas["epoch_sc"] & ((1 << 64) - 1)).to_bytes(8, "little")
+    out[16:18] = (meas["code_chip"] & 0xFFFF).to_bytes(2, "little")
+    out[18] = (meas.get("sec_chip", 0) & 31) | (meas.get("sec_known", 0) << 7)
+    for at, name in ((20, "code_frac"), (24, "carr_phase"), (28, "carr_cycles"), (32, "carr_rate"), (36, "code_rate")):
+        out[at:at + 4] = (meas[name] & M32).to_bytes(4, "little")
     return bytes(out)

@@ -10,27 +10,12 @@ import numpy as np
 from scipy import stats
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import gnl_checks as checks  # noqa: E402
 import gnl_signal as sig  # noqa: E402
 import gnl_stats as st  # noqa: E402
 
 LANES = 128
 SIGMA = 1.0
-
-
-class Checker:
-    def __init__(self):
-        self.lines = []
-        self.failed = 0
-
-    def check(self, ok, text):
-        self.lines.append(("PASS " if ok else "FAIL ") + text)
-        print(self.lines[-1], flush=True)
-        if not ok:
-            self.failed += 1
-
-    def write(self, path):
-        summary = "all checks passed" if self.failed == 0 else f"{self.failed} checks failed"
-        pathlib.Path(path).write_text("\n".join(self.lines + [summary]) + "\n")
 
 
 def pass_floors(cells):
@@ -167,7 +152,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     chips = sig.ca_code(1)
     replica = st.replica_matrix(chips).astype(np.float32)
-    chk = Checker()
+    chk = checks.Checker()
 
     # Noise only
     crossing_rate(chk, rng, replica, 1, 4.5, 100_000, 0.0)

@@ -8,8 +8,12 @@ module gnl_tb_core_tick #(
 );
 
   int unsigned count = 0;
+  int unsigned period = PERIOD;
 
-  assign o_tick = count == PERIOD - 1;
+  // +CORE_MS=N sets the period at run time, so that one build serves tests of several periods
+  initial void'($value$plusargs("CORE_MS=%d", period));
+
+  assign o_tick = count == period - 1;
 
   always @(posedge i_clk) begin
     if (!i_rst_n || o_tick) count <= 0;

@@ -370,7 +370,7 @@ module gnl_tb_top #(
           offset = cmt.cfg.tap_off[k];
           $fwrite(trk_fd, " %0d", offset);
         end
-        $fwrite(trk_fd, " %0d %0d\n", u_dut.sc, core_cycles);
+        $fwrite(trk_fd, " %0d %0d %0d\n", u_dut.sc, core_cycles, cmt.cfg.sig);
       end
       if (u_dut.ho_valid && u_dut.ho_ready) begin
         $fwrite(trk_fd, "H %0d %0d %0d %0d %0d %0d %0d %0d\n", handoff.job, handoff.ch, handoff.code_bin,
@@ -394,10 +394,12 @@ module gnl_tb_top #(
           tap = dump.tap_q[k];
           $fwrite(trk_fd, " %0d", tap);
         end
-        $fwrite(trk_fd, " %0d\n", core_cycles);
+        $fwrite(trk_fd, " %0d %0d %0d %0d %0d %0d\n", core_cycles, dump.sig, dump.quarter, dump.jump, dump.jump_dir,
+                dump.sec_count);
       end
       if (u_dut.upd_valid && u_dut.upd_ready) begin
-        $fwrite(trk_fd, "U %0d %0d %0d %0d %0d\n", upd.ch, upd.gen, upd.carr_rate, upd.code_rate, core_cycles);
+        $fwrite(trk_fd, "U %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", upd.ch, upd.gen, upd.carr_rate, upd.code_rate,
+                core_cycles, upd.jump, upd.jump_dir, upd.sec_known, upd.sec_offset);
       end
     end
   end
