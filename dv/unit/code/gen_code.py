@@ -161,13 +161,152 @@ def check_tables():
     return errors
 
 
+def e1_full_load(rng, cycles):
+    """Every L1 channel of the shipped build on its own 4,092-chip stored code, the 32 codes filling
+    the whole memory, beside 24 L5 channels at the full tracking load pattern."""
+    num_l1, num_l5 = 48, 24
+    memory = {word: rng.getrandbits(32) for word in range(4096)}
+    cfgs = [mem_cfg(128 * (ch % 32), 4092) for ch in range(num_l1)]
+    cfgs += [l5_cfg(L5_XB_ADVANCE[ch % 2]) for ch in range(num_l5)]
+    cfgs.append(ca_cfg(1))
+    seqs = [model_sequence(cfg, memory) for cfg in cfgs]
+
+    with open("cfg.hex", "w") as f:
+        for cfg in cfgs:
+            f.write(f"{pack_cfg(cfg):027x}\n")
+    with open("cmem.hex", "w") as f:
+        for word, data in sorted(memory.items()):
+            f.write(f"{word:03x} {data:08x}\n")
+
+    # An L1 pass of 48 services every 240 cycles and an L5 pass of 24 every 48, one service a cycle.
+    # E1 channels advance by one or two chips so that every code wraps within the run.
+    position = [0] * (num_l1 + num_l5)
+    wraps = [0] * num_l1
+    queue = []
+    lines = []
+    for cycle in range(cycles):
+        if cycle % 240 == 0:
+            queue.extend(range(num_l1))
+        if cycle % 48 == 0:
+            queue.extend(range(num_l1, num_l1 + num_l5))
+        req, expect = (0, 0, 0, 0), (0, 0)
+        if queue:
+            ch = queue.pop(0)
+            seq = seqs[ch]
+            restart = int(cycle < 240 if ch < num_l1 else cycle < 48)
+            advance = rng.choice([1, 2, 2, 2]) if ch < num_l1 else rng.choice([0, 1, 1, 2])
+            p = 0 if restart else position[ch]
+            if p + advance >= len(seq) and ch < num_l1:
+                wraps[ch] += 1
+            position[ch] = (p + advance) % len(seq)
+            req = (1, ch, advance, restart)
+            expect = (1, seq[p] | (seq[(p + 1) % len(seq)] << 1))
+        load = (1, len(cfgs) - 1) if cycle == LOAD_AT else (0, 0)
+        lines.append(f"{req[0]} {req[1]:x} {req[2]} {req[3]} 0 0 0 0 000 00000000 {load[0]} {load[1]:x} "
+                     f"{expect[0]} {expect[1]} 0\n")
+    if min(wraps) == 0:
+        print(f"{wraps.count(0)} E1 channels never wrapped at chip 4,091")
+        return 1
+    with open("traffic.txt", "w") as f:
+        f.writelines(lines)
+    with open("loads.txt", "w") as f:
+        seq = seqs[-1]
+        f.write(f"1\n{len(cfgs) - 1:x} " + "".join(str(c) for c in seq[:CODE_CHIPS]) + "\n")
+    print(f"wrote {len(lines)} traffic cycles for {num_l1} E1 and {num_l5} L5 channels, every E1 code wrapped "
+          f"{min(wraps)} to {max(wraps)} times")
+    return 0
+
+
+def e1_switch(rng, cycles):
+    """E1 channels restarted mid-code and moved between codes: a code place rewritten by the host while
+    its neighbour runs, then a channel switched onto it with the configuration write in the cycle of
+    its restart, an E1 channel switched to C/A and a C/A channel to E1."""
+    num_ch = 8
+    memory = {word: rng.getrandbits(32) for word in range(4096)}
+    fresh = {word: rng.getrandbits(32) for word in range(3968, 4096)}
+    final = dict(memory)
+    final.update(fresh)
+    cfgs = [mem_cfg(0, 4092), mem_cfg(128, 4092), mem_cfg(256, 4092), mem_cfg(384, 4092), ca_cfg(1),
+            l5_cfg(266), mem_cfg(3840, 4092), ca_cfg(7), mem_cfg(3968, 4092), ca_cfg(19), mem_cfg(512, 4092),
+            ca_cfg(32)]
+    seqs = [model_sequence(cfg, final) for cfg in cfgs]
+    with open("cfg.hex", "w") as f:
+        for cfg in cfgs:
+            f.write(f"{pack_cfg(cfg):027x}\n")
+    with open("cmem.hex", "w") as f:
+        for word, data in sorted(memory.items()):
+            f.write(f"{word:03x} {data:08x}\n")
+
+    # Host writes of the fresh code every eighth cycle, then the switches
+    writes = {2000 + 8 * k: (3968 + k, fresh[3968 + k]) for k in range(128)}
+    switch_at = {4000: (2, 8, 0), 6000: (3, 9, 2), 8000: (7, 10, 0)}
+    blocked = {}
+    cfg_of = list(range(num_ch))
+    position = [0] * num_ch
+    last = [-10] * num_ch
+    wraps = [0] * num_ch
+    restarts = [0] * num_ch
+    lines = []
+    pending = []
+    for cycle in range(cycles):
+        ccfg = (0, 0, 0)
+        req, expect = (0, 0, 0, 0), (0, 0)
+        if cycle in switch_at:
+            ch, index, delay = switch_at[cycle]
+            ccfg = (1, ch, index)
+            cfg_of[ch] = index
+            pending.append((cycle + delay, ch))
+            blocked[ch] = True
+        due = [ch for at, ch in pending if at <= cycle and cycle - last[ch] > 3]
+        if due:
+            ch = due[0]
+            pending = [(at, c) for at, c in pending if c != ch]
+            blocked.pop(ch)
+            restart = 1
+        else:
+            ready = [ch for ch in range(num_ch) if cycle - last[ch] > 3 and ch not in blocked]
+            ch = rng.choice(ready) if ready else None
+            restart = int(ch is not None and (last[ch] < 0 or rng.random() < 0.0002))
+        if ch is not None:
+            seq = seqs[cfg_of[ch]]
+            advance = rng.choice([0, 1, 2, 2])
+            p = 0 if restart else position[ch]
+            restarts[ch] += restart
+            if p + advance >= len(seq):
+                wraps[ch] += 1
+            position[ch] = (p + advance) % len(seq)
+            last[ch] = cycle
+            req = (1, ch, advance, restart)
+            expect = (1, seq[p] | (seq[(p + 1) % len(seq)] << 1))
+        write = (1,) + writes[cycle] if cycle in writes else (0, 0, 0)
+        load = (1, len(cfgs) - 1) if cycle == LOAD_AT else (0, 0)
+        lines.append(f"{req[0]} {req[1]:x} {req[2]} {req[3]} {ccfg[0]} {ccfg[1]:x} {ccfg[2]:x} {write[0]} "
+                     f"{write[1]:03x} {write[2]:08x} {load[0]} {load[1]:x} {expect[0]} {expect[1]} 0\n")
+    e1 = [ch for ch in range(num_ch) if cfgs[cfg_of[ch]]["code_len"] == 4092]
+    print(f"restarts per channel {restarts}, wraps {wraps}")
+    if min(wraps[ch] for ch in e1) == 0:
+        print("an E1 channel never wrapped at chip 4,091")
+        return 1
+    with open("traffic.txt", "w") as f:
+        f.writelines(lines)
+    with open("loads.txt", "w") as f:
+        f.write(f"1\n{len(cfgs) - 1:x} " + "".join(str(c) for c in seqs[-1][:CODE_CHIPS]) + "\n")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=100000)
     parser.add_argument("--reset", action="store_true", help="core reset in the middle of a load")
+    parser.add_argument("--e1", action="store_true", help="48 E1 channels at the full tracking load")
+    parser.add_argument("--e1-switch", action="store_true", help="E1 restarts and code switches")
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    if args.e1:
+        return e1_full_load(rng, args.cycles)
+    if args.e1_switch:
+        return e1_switch(rng, args.cycles)
 
     errors = check_tables()
     if errors:

@@ -2,10 +2,10 @@
 module tb_code;
   import gnl_pkg::*;
 
-  localparam int unsigned NUM_CH = 8;
+  parameter int unsigned NUM_CH = 8;
+  parameter int unsigned NUM_CFG = 12;
+  parameter int unsigned WATCHDOG = 400000;
   localparam int unsigned CODE_CHIPS = 1023;
-  localparam int unsigned NUM_CFG = 12;
-  localparam int unsigned WATCHDOG = 400000;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;

@@ -1,8 +1,6 @@
 // Detection and FFT against the model, with a stand-in correlator that plays
 // hashed noise and a tone into the FFT
-module tb_gnl_det #(
-    parameter int unsigned CORE_MS = gnl_pkg::CORE_MS_CYCLES
-);
+module tb_gnl_det;
   import gnl_pkg::*;
 
   localparam int unsigned NUM_LANES  = 8;
@@ -89,9 +87,7 @@ module tb_gnl_det #(
   // Core millisecond tick, made here as gnl_time makes it in gnl_top
   logic core_tick;
 
-  gnl_tb_core_tick #(
-      .PERIOD(CORE_MS)
-  ) u_core_tick (
+  gnl_tb_core_tick u_core_tick (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .o_tick (core_tick)

@@ -94,9 +94,12 @@ class Band:
         self.hist_all = np.zeros(8, dtype=np.int64)
         self.blanked = 0
         self.agc = 0 if cfg["agc_en"] else cfg["agc_manual"]
+        self.escape = 0
+        self.escaped = []
         self.seq = {"dc": [(0, 0)], "stuck": [(0, 0)], "hist": [tuple([0] * 8)],
-                    "agc": [0, self.agc]}
+                    "agc": [0, self.agc], "escape": [0]}
         self.all_windows = 0
+        self.window_counts = set()
 
     def output(self, code_i, code_q):
         half = 1 << (DC_FRAC - 1)
@@ -108,13 +111,14 @@ class Band:
         for comp, code in enumerate((code_i, code_q)):
             x = code * 16
             self.lagged[comp] = self.acc[comp]
-            if cfg["dc_shift"] and not blank:
+            if cfg["dc_shift"] and (not blank or self.escape):
                 self.acc[comp] += ((x << DC_FRAC) - self.acc[comp]) >> cfg["dc_shift"]
 
             # Loop without the hold, to show what the stimulus would move
             if cfg["dc_shift"]:
                 self.unheld[comp] += ((x << DC_FRAC) - self.unheld[comp]) >> cfg["dc_shift"]
         self.seq["dc"].append(tuple((a + half) >> DC_FRAC for a in self.lagged))
+        self.escaped.append(self.escape)
         self.unheld_dc.append(tuple((a + half) >> DC_FRAC for a in self.unheld))
 
         bits = ((code_i & 0xF) << 4) | (code_q & 0xF)
@@ -139,9 +143,12 @@ class Band:
         if sc & hmask == hmask:
             limit = (cfg["blank_limit"] << cfg["agc_win_log2"]) >> 8
             use_all = self.blanked > limit
+            self.window_counts.add(self.blanked - limit)
             self.all_windows += int(use_all)
             hist = self.hist_all if use_all else self.hist_pass
             self.seq["hist"].append(tuple(int(v) for v in hist))
+            self.escape = int(use_all)
+            self.seq["escape"].append(self.escape)
             metric = int(hist[4:].sum())
             if cfg["agc_en"]:
                 if metric > cfg["agc_target"]:
@@ -167,9 +174,12 @@ def main():
     en_l5 = cfg_row[8]
     base = dict(zip(["dc_shift", "agc_en", "agc_manual", "agc_win_log2", "agc_target",
                      "agc_step", "blank_limit", "stuck_win_log2"], cfg_row))
+    limit_l5 = next((int(r[1]) for r in evt if r[0] == "limit_l5"), base["blank_limit"])
     cfgs = []
     for band in range(2):
         cfg = dict(base)
+        if band:
+            cfg["blank_limit"] = limit_l5
         cfg["dc_shift"] = (base["dc_shift"] + band) & 0xF
         cfg["agc_manual"] = base["agc_manual"] + band
         cfg["stuck_win_log2"] = base["stuck_win_log2"] - band
@@ -179,6 +189,14 @@ def main():
     final = [int(v) for v in next(r for r in evt if r[0] == "final_agc")[1:]]
     blanker = next(([int(v) for v in r[1:]] for r in evt if r[0] == "blanker"), None)
     settled = next((int(a.split("=")[1]) for a in sys.argv[1:] if a.startswith("--want-hold=")), None)
+    recovery = "--want-recovery" in sys.argv
+    stimulus = next(([int(v) for v in r[1:]] for r in evt if r[0] == "stimulus"), None)
+    if stimulus is None:
+        chk.fail("no stimulus line in evt.txt")
+        stimulus = [0] * 12
+    pulse_period, pulse_length, _, _, _, step_at, step_size = stimulus[:7]
+    escaped_bands = set()
+    edge_windows = {}
 
     # Core reset intervals as (first, last) cycle
     resets = []
@@ -273,10 +291,20 @@ def main():
         if blanker:
             cfg = dict(gnl_path.IMIT_OFF, blank_en=1, blank_thresh=blanker[0], blank_holdoff=blanker[1])
             blankers = [gnl_path.Imit(cfg), gnl_path.Imit(cfg)]
+        seen = {"codes": [], "out": [], "blank": [], "pulse": []}
+        step_n = None
         for n, row in enumerate(eouts):
             cycle, sc, y1i, y1q, y5i, y5q, tmark, lost, blank0, blank1 = row
             pcycle, word, plost, s = epops[n]
             codes, wmark = unpack_word(word, en_l5)
+
+            # The word accepted at sample edge s holds the codes driven for edge s - 2
+            seen["codes"].append(codes)
+            seen["out"].append((y1i, y1q, y5i, y5q))
+            seen["blank"].append((blank0, blank1))
+            seen["pulse"].append(bool(pulse_period) and (s - 2) % pulse_period < pulse_length)
+            if step_size and step_n is None and s - 2 >= step_at:
+                step_n = n
             if sc != n:
                 chk.fail(f"epoch {epoch} output {n} at {cycle}: SC {sc}")
             if cycle - pcycle != 2:
@@ -314,6 +342,7 @@ def main():
                 "stuck": dedupe([(0, 0)] + [(r[3], r[4]) for r in rows]),
                 "dc": dedupe([(0, 0)] + [(r[5], r[6]) for r in rows]),
                 "hist": dedupe([tuple([0] * 8)] + [tuple(r[7:15]) for r in rows]),
+                "escape": dedupe([0] + [r[15] for r in rows]),
             }
             for field, values in rtl.items():
                 expected = dedupe(model.seq[field])
@@ -326,6 +355,45 @@ def main():
                              f"{len(expected)}, first difference at {where}: "
                              f"{values[where] if where < len(values) else None} vs "
                              f"{expected[where] if where < len(expected) else None}")
+
+        for band in range(2 if en_l5 else 1):
+            if any(bands[band].escaped):
+                escaped_bands.add(band)
+            edge_windows.setdefault(band, set()).update(bands[band].window_counts & {0, 1})
+
+        # Escape from blanking after the start of the epoch and after the DC step
+        if recovery and not blanker:
+            chk.fail("a recovery check needs the stand-in blanker")
+        elif recovery and eouts:
+            events = [0] + ([step_n] if step_n is not None else [])
+            codes = np.array(seen["codes"], dtype=np.int64)
+            out = np.array(seen["out"], dtype=np.int64)
+            blank = np.array(seen["blank"], dtype=np.int64)
+            for band in range(2 if en_l5 else 1):
+                cfg = cfgs[band]
+                for index, start in enumerate(events):
+                    stop = events[index + 1] if index + 1 < len(events) else len(eouts)
+                    error, noise, recovered, settle, distance = gnl_path.dc_recovery(
+                        codes[:, 2 * band:2 * band + 2], out[:, 2 * band:2 * band + 2], blank[:, band],
+                        bands[band].escaped, seen["pulse"], start, stop, blanker[0], blanker[1])
+                    where = f"epoch {epoch} band {band} from SC {start}"
+                    train = (pulse_length, pulse_period, distance) if pulse_period and pulse_length else None
+                    try:
+                        bound = gnl_path.event_bound(seen["pulse"], start, train, cfg["dc_shift"],
+                                                     cfg["agc_win_log2"], cfg["blank_limit"], blanker[0],
+                                                     blanker[1], error, noise)
+                    except ValueError as reason:
+                        bound = None
+                        chk.fail(f"{where}: {reason}")
+                    print(f"{where}: error {error:.0f} LSB, noise {noise:.0f} LSB, pulses {distance:.0f} LSB from "
+                          f"the mean, recovered after {recovered} samples against a bound of {bound}, settled to "
+                          f"half a step after {settle}")
+                    if recovered is None or settle is None:
+                        chk.fail(f"{where}: no recovery before SC {stop} (recovered {recovered}, settled {settle})")
+                    elif bound is not None and recovered > bound:
+                        chk.fail(f"{where}: recovered after {recovered} samples, bound {bound}")
+                    if bound is not None and stop - start < 2 * bound:
+                        chk.fail(f"{where}: the stretch of {stop - start} samples is too short for a bound of {bound}")
 
         # Pulses on a steady DC must leave the settled estimate alone
         if settled is not None and len(eouts) > settled:
@@ -358,6 +426,16 @@ def main():
         chk.fail("no samples_lost event although the FIFO was driven into overflow")
     if "--want-lost" not in sys.argv and lost_count:
         chk.fail(f"{lost_count} samples_lost events at a sustainable rate")
+    if "--want-escape" in sys.argv and escaped_bands != set(range(2 if en_l5 else 1)):
+        chk.fail(f"the escape started only in bands {sorted(escaped_bands)}")
+    if "--want-limit-windows" in sys.argv:
+        for band, found in sorted(edge_windows.items()):
+            print(f"band {band}: windows at the limit {'seen' if 0 in found else 'missing'}, "
+                  f"one above it {'seen' if 1 in found else 'missing'}")
+            if found != {0, 1}:
+                chk.fail(f"band {band}: no window with a blanked count at the limit and one above it")
+    if "--want-no-escape" in sys.argv and escaped_bands:
+        chk.fail(f"the escape started in bands {sorted(escaped_bands)}")
     want_all = "--want-all-windows" in sys.argv
     if want_all and all_windows == 0:
         chk.fail("no window used the all-samples rule")

@@ -18,6 +18,8 @@ module tb_fe
   int unsigned                     agc_target = 200;
   int unsigned                     agc_step = 3;
   int unsigned                     blank_limit = 128;
+  int unsigned                     blank_limit_l5 = 128;
+  int unsigned                     edge_blank = 0;
   int unsigned                     stuck_win_log2 = 10;
   int unsigned                     blank_pct = 10;
   int unsigned                     storm_every = 0;
@@ -31,6 +33,12 @@ module tb_fe
   int unsigned                     spread = 0;
   int unsigned                     blank_thresh = 0;
   int unsigned                     blank_holdoff = 4;
+  int unsigned                     pin_mask = 0;
+  int                              pin_code = 7;
+  int                              pin_code_l5 = 7;
+  int unsigned                     step_at = 0;
+  int                              step_size = 0;
+  int                              dc_offset[4] = '{1, -1, 0, 2};
 
   logic                            sample_clk = 1'b0;
   logic                            core_clk = 1'b0;
@@ -90,6 +98,9 @@ module tb_fe
     void'($value$plusargs("agc_target=%d", agc_target));
     void'($value$plusargs("agc_step=%d", agc_step));
     void'($value$plusargs("blank_limit=%d", blank_limit));
+    blank_limit_l5 = blank_limit;
+    void'($value$plusargs("blank_limit_l5=%d", blank_limit_l5));
+    void'($value$plusargs("edge_blank=%d", edge_blank));
     void'($value$plusargs("stuck_win_log2=%d", stuck_win_log2));
     void'($value$plusargs("blank_pct=%d", blank_pct));
     void'($value$plusargs("storm_every=%d", storm_every));
@@ -103,6 +114,12 @@ module tb_fe
     void'($value$plusargs("spread=%d", spread));
     void'($value$plusargs("blank_thresh=%d", blank_thresh));
     void'($value$plusargs("blank_holdoff=%d", blank_holdoff));
+    void'($value$plusargs("pin_mask=%d", pin_mask));
+    void'($value$plusargs("pin_code=%d", pin_code));
+    pin_code_l5 = pin_code;
+    void'($value$plusargs("pin_code_l5=%d", pin_code_l5));
+    void'($value$plusargs("step_at=%d", step_at));
+    void'($value$plusargs("step_size=%d", step_size));
     process::self().srandom(seed);
     for (int band = 0; band < NUM_BANDS; band++) begin
       cfg[band] = '0;
@@ -112,7 +129,7 @@ module tb_fe
       cfg[band].agc_win_log2 = 4'(agc_win_log2);
       cfg[band].agc_target = HIST_W'(agc_target);
       cfg[band].agc_step = 3'(agc_step);
-      cfg[band].agc_blank_limit = 8'(blank_limit);
+      cfg[band].agc_blank_limit = 8'(band == 0 ? blank_limit : blank_limit_l5);
       cfg[band].stuck_win_log2 = 4'(stuck_win_log2 - band);
     end
     fd_adc = $fopen("adc.txt", "w");
@@ -124,6 +141,10 @@ module tb_fe
     $fdisplay(fd_evt, "cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d", dc_shift, agc_en, agc_manual,
               agc_win_log2, agc_target, agc_step, blank_limit, stuck_win_log2, EN_L5);
     if (blank_thresh != 0) $fdisplay(fd_evt, "blanker %0d %0d", blank_thresh, blank_holdoff);
+    $fdisplay(fd_evt, "limit_l5 %0d", blank_limit_l5);
+    $fdisplay(fd_evt, "stimulus %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", pulse_period,
+              pulse_length, pulse_code, pin_mask, pin_code, step_at, step_size, spread, dc_offset[0],
+              dc_offset[1], dc_offset[2], dc_offset[3]);
     fork
       forever #(sample_period / 2) sample_clk = ~sample_clk;
       begin
@@ -135,38 +156,49 @@ module tb_fe
 
   // ADC and time mark, driven on the falling edge
   int unsigned sidx = 0;
-  int          dc_offset[4] = '{1, -1, 0, 2};
 
-  function automatic logic signed [3:0] adc_code(int offset);
-    int value;
-    value = $urandom_range(6) + $urandom_range(6) + $urandom_range(6) - 9 + offset;
+  function automatic logic signed [3:0] clip_code(int value);
     if (value > 7) value = 7;
     if (value < -8) value = -8;
     return 4'(value);
   endfunction
 
+  function automatic logic signed [3:0] adc_code(int offset);
+    return clip_code($urandom_range(6) + $urandom_range(6) + $urandom_range(6) - 9 + offset);
+  endfunction
+
   function automatic logic signed [3:0] flat_code(int offset);
-    return 4'(offset + int'($urandom_range(2 * spread)) - int'(spread));
+    return clip_code(offset + int'($urandom_range(2 * spread)) - int'(spread));
+  endfunction
+
+  // Offset of one component, with the DC step from step_at on
+  function automatic int offset_of(int component);
+    if (step_size != 0 && sidx >= step_at) return dc_offset[component] + step_size;
+    return dc_offset[component];
   endfunction
 
   always @(negedge sample_clk) begin
+    logic signed [3:0] codes[4];
     if (pulse_period == 0) begin
-      l1.i <= adc_code(dc_offset[0]);
-      l1.q <= adc_code(dc_offset[1]);
-      l5.i <= adc_code(dc_offset[2]);
-      l5.q <= adc_code(dc_offset[3]);
+      for (int component = 0; component < 4; component++) codes[component] = adc_code(offset_of(component));
       // One L1 I bit sits stuck at zero for the first half of the run
-      if (sidx < samples / 2) l1.i <= adc_code(dc_offset[0]) & ~4'(stuck_mask);
+      if (sidx < samples / 2) codes[0] = adc_code(offset_of(0)) & ~4'(stuck_mask);
     end else if ((sidx % pulse_period) < pulse_length) begin
       // Pulse at an end code on every component
-      l1 <= {4'(pulse_code), 4'(pulse_code)};
-      l5 <= {4'(pulse_code), 4'(pulse_code)};
+      for (int component = 0; component < 4; component++) codes[component] = 4'(pulse_code);
     end else begin
-      l1.i <= flat_code(dc_offset[0]);
-      l1.q <= flat_code(dc_offset[1]);
-      l5.i <= flat_code(dc_offset[2]);
-      l5.q <= flat_code(dc_offset[3]);
+      for (int component = 0; component < 4; component++) codes[component] = flat_code(offset_of(component));
     end
+
+    // Components pinned at one code, pulses included
+    for (int component = 0; component < 4; component++) begin
+      if (pin_mask[component]) codes[component] = clip_code(component < 2 ? pin_code : pin_code_l5);
+    end
+
+    l1.i <= codes[0];
+    l1.q <= codes[1];
+    l5.i <= codes[2];
+    l5.q <= codes[3];
     mark <= (mark_every != 0) && ((sidx % mark_every) < 3) && (sidx > 20);
   end
 
@@ -200,6 +232,19 @@ module tb_fe
         || (-q > int'(blank_thresh));
   endfunction
 
+  // Blanked samples at the start of each histogram window, on either side of the limit in turn
+  function automatic bit edge_decision(int band, longint unsigned sample);
+    int unsigned limit;
+    int unsigned count;
+    limit = ((band == 0 ? blank_limit : blank_limit_l5) << agc_win_log2) >> 8;
+    case ((sample >> agc_win_log2) % 6)
+      0, 3: count = limit;
+      1, 2, 5: count = limit + 1;
+      default: count = limit == 0 ? 0 : limit - 1;
+    endcase
+    return (sample & ((64'd1 << agc_win_log2) - 1)) < count;
+  endfunction
+
   always @(posedge core_clk) begin
     logic [NUM_BANDS-1:0] decision;
     bit storm;
@@ -212,6 +257,8 @@ module tb_fe
         if (!core_rst_n) holdoff[band] = 0;
         else if (smp_valid && trigger) holdoff[band] = blank_holdoff;
         else if (smp_valid && holdoff[band] != 0) holdoff[band]--;
+      end else if (edge_blank != 0) begin
+        decision[band] = edge_decision(band, sc);
       end else begin
         decision[band] = storm || ($urandom_range(99) < blank_pct);
       end
@@ -254,7 +301,7 @@ module tb_fe
                 int'(status[band].dc_q));
         for (int bin = 0; bin < HIST_BINS; bin++)
         $fwrite(fd_status, " %0d", status[band].hist[bin]);
-        $fwrite(fd_status, "\n");
+        $fwrite(fd_status, " %0d\n", status[band].dc_escape);
       end
     end
     status_d <= status;

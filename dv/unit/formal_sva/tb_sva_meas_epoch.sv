@@ -94,26 +94,10 @@ module tb_sva_meas_epoch;
   logic            evt_meas_rec;
 
   // Tracking
-  logic              cmt_valid;
-  trk_cmt_t          cmt;
-  logic              cmt_ready;
-  logic              cmt_done_valid;
-  logic [CH_W-1:0]   cmt_done_ch;
-  logic [GEN_W-1:0]  cmt_done_gen;
-  logic              upd_ready;
-  chip_req_t         chip_req;
-  logic              chip_valid;
-  logic [1:0]        chips;
-  logic              dump_valid;
-  dump_t             dump;
-  logic              meas_valid;
-  meas_t             meas;
-  logic              meas_done;
-  logic              meas_abandon;
-  logic [1:0]        overrun;
-  logic              late_upd;
-  logic              dump_drop;
-  logic [NUM_CH-1:0] ch_enabled;
+  `include "tb_sva_trk_ports.svh"
+
+  assign upd_valid = 1'b0;
+  assign upd = '0;
 
   gnl_trk #(
       .NUM_L1_CH(NUM_L1_CH),
@@ -135,8 +119,8 @@ module tb_sva_meas_epoch;
       .o_cmt_done_valid(cmt_done_valid),
       .o_cmt_done_ch   (cmt_done_ch),
       .o_cmt_done_gen  (cmt_done_gen),
-      .i_upd_valid     (1'b0),
-      .i_upd           ('0),
+      .i_upd_valid     (upd_valid),
+      .i_upd           (upd),
       .o_upd_ready     (upd_ready),
       .o_chip_req      (chip_req),
       .i_chip_valid    (chip_valid),
@@ -153,7 +137,8 @@ module tb_sva_meas_epoch;
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
-      .o_ch_enabled    (ch_enabled)
+      .o_ch_enabled    (ch_enabled),
+      .i_sec_len       ('0)
   );
 
   gnl_time_base #(
@@ -383,15 +368,6 @@ module tb_sva_meas_epoch;
     bus_req = 1'b0;
   endtask
 
-  task automatic send(input trk_cmt_t word);
-    @(negedge clk);
-    cmt_valid = 1'b1;
-    cmt = word;
-    while (!cmt_ready) @(negedge clk);
-    @(negedge clk);
-    cmt_valid = 1'b0;
-  endtask
-
   logic [NUM_CH-1:0]            pend;
   logic [NUM_CH-1:0][GEN_W-1:0] gen;
 
@@ -439,7 +415,7 @@ module tb_sva_meas_epoch;
         end
         gen[c] = word.gen;
         pend[c] = 1'b1;
-        send(word);
+        send_commit(word);
       end
     end
   end

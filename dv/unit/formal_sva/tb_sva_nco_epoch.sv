@@ -12,131 +12,13 @@ module tb_sva_nco_epoch;
   localparam int unsigned START_PAIR = 6;
   localparam int unsigned CHIP_LAT = 3;
   localparam longint unsigned HALF = 10;
+  localparam bit EN_MPMON = 1'b0;
+  localparam int unsigned SEC_LEN = 0;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "tb_sva_nco.svh"
 
-  always #1 clk = ~clk;
-
-  logic                 l1_valid;
-  pair_t                l1_pair;
-  logic [SC_W-1:0]      l1_sc;
-  logic                 cmt_valid;
-  trk_cmt_t             cmt;
-  logic                 cmt_ready;
-  logic                 cmt_done_valid;
-  logic [CH_W-1:0]      cmt_done_ch;
-  logic [GEN_W-1:0]     cmt_done_gen;
-  logic                 upd_ready;
-  chip_req_t            chip_req;
-  logic                 chip_valid;
-  logic [1:0]           chips;
-  logic                 dump_valid;
-  dump_t                dump;
-  logic                 meas_valid;
-  meas_t                meas;
-  logic                 meas_done;
-  logic [1:0]           overrun;
-  logic                 late_upd;
-  logic                 dump_drop;
-  logic [NUM_CH-1:0]    ch_enabled;
-
-  // Every L1 pair is a measurement epoch, so each service writes its state
-  gnl_trk #(
-      .NUM_L1_CH(NUM_L1_CH),
-      .NUM_L5_CH(NUM_L5_CH),
-      .EN_L5    (1'b1),
-      .EN_MPMON (1'b0)
-  ) u_trk (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_l1_pair_valid (l1_valid),
-      .i_l1_pair       (l1_pair),
-      .i_l1_pair_sc    (l1_sc),
-      .i_l5_pair_valid (1'b0),
-      .i_l5_pair       ('0),
-      .i_l5_pair_sc    ('0),
-      .i_cmt_valid     (cmt_valid),
-      .i_cmt           (cmt),
-      .o_cmt_ready     (cmt_ready),
-      .o_cmt_done_valid(cmt_done_valid),
-      .o_cmt_done_ch   (cmt_done_ch),
-      .o_cmt_done_gen  (cmt_done_gen),
-      .i_upd_valid     (1'b0),
-      .i_upd           ('0),
-      .o_upd_ready     (upd_ready),
-      .o_chip_req      (chip_req),
-      .i_chip_valid    (chip_valid),
-      .i_chips         (chips),
-      .o_dump_valid    (dump_valid),
-      .o_dump          (dump),
-      .i_dump_ready    (1'b1),
-      .i_meas_arm      (1'b1),
-      .i_meas_sc       (l1_sc),
-      .o_meas_valid    (meas_valid),
-      .o_meas          (meas),
-      .o_meas_done     (meas_done),
-      .o_overrun       (overrun),
-      .o_late_upd      (late_upd),
-      .o_dump_drop     (dump_drop),
-      .o_ch_enabled    (ch_enabled)
-  );
-
-  // Chip service, random chips CHIP_LAT cycles after each request
-  logic [CHIP_LAT-1:0] chip_pipe;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) chip_pipe <= '0;
-    else chip_pipe <= {chip_pipe[CHIP_LAT-2:0], chip_req.valid};
-  end
-
-  assign chip_valid = chip_pipe[CHIP_LAT-1];
-
-  always_ff @(posedge clk) chips <= 2'($urandom);
-
-  // Reference step of one pair from the state at its first sample
-  typedef struct {
-    logic [CHIP_W-1:0]  chip;
-    logic [31:0]        frac;
-    logic [31:0]        carr;
-    logic [31:0]        cycles;
-    logic [31:0]        carr_rate;
-    logic [31:0]        code_rate;
-    logic [31:0]        ms_count;
-    bit                 epoch;
-    bit                 split;
-    logic [31:0]        dump_carr;
-  } step_t;
-
-  function automatic step_t pair_step(meas_t from, logic [31:0] carr_new, logic [31:0] code_new);
-    step_t s;
-    logic [33:0] f1, f2, f2n;
-    longint signed carr_sum;
-    logic [CHIP_W:0] chip;
-    logic [1:0] adv;
-    bit last, last2;
-    f1 = 34'(from.code_frac) + 34'(from.code_rate);
-    f2 = 34'(from.code_frac) + 2 * 34'(from.code_rate);
-    f2n = 34'(from.code_frac) + 34'(from.code_rate) + 34'(code_new);
-    last = from.code_chip == CHIP_W'(CODE_LEN - 1);
-    last2 = from.code_chip == CHIP_W'(CODE_LEN - 2);
-    s.split = f1[32] && last;
-    s.epoch = s.split || (last && f2[33:32] != 0) || (last2 && f2[33]);
-    adv = s.split ? f2n[33:32] : f2[33:32];
-    chip = (CHIP_W + 1)'(from.code_chip) + (CHIP_W + 1)'(adv);
-    if (chip >= (CHIP_W + 1)'(CODE_LEN)) chip = chip - (CHIP_W + 1)'(CODE_LEN);
-    s.chip = chip[CHIP_W-1:0];
-    s.frac = s.split ? f2n[31:0] : f2[31:0];
-    carr_sum = longint'(from.carr_phase) + longint'($signed(from.carr_rate))
-             + longint'($signed(s.split ? carr_new : from.carr_rate));
-    s.carr = carr_sum[31:0];
-    s.cycles = from.carr_cycles + 32'(carr_sum >>> 32);
-    s.dump_carr = s.split ? from.carr_phase + from.carr_rate : s.carr;
-    s.carr_rate = s.epoch ? carr_new : from.carr_rate;
-    s.code_rate = s.epoch ? code_new : from.code_rate;
-    s.ms_count = from.ms_count + 32'(s.epoch);
-    return s;
-  endfunction
+  assign upd_valid = 1'b0;
+  assign upd = '0;
 
   // Host side: start both L1 channels, then NCO commits at random
   logic [NUM_L1_CH-1:0]             pend;
@@ -148,21 +30,6 @@ module tb_sva_nco_epoch;
     // 0.3 to 0.9 chips per sample, so epochs come every few pairs
     return 32'(64'h4CCC_CCCC + 64'($urandom_range(32'h9999_9999)));
   endfunction
-
-  function automatic logic [31:0] random_carr_rate();
-    // Either sign, up to a quarter cycle per sample, so the phase wraps often
-    return 32'($signed(32'($urandom_range(32'h7FFF_FFFF))) - 32'sh3FFF_FFFF);
-  endfunction
-
-  // Driven and sampled at the falling edge, so ready is settled
-  task automatic send(input trk_cmt_t word);
-    @(negedge clk);
-    cmt_valid = 1'b1;
-    cmt = word;
-    while (!cmt_ready) @(negedge clk);
-    @(negedge clk);
-    cmt_valid = 1'b0;
-  endtask
 
   // Records of each channel, checked against the previous one
   meas_t [NUM_L1_CH-1:0]     prev;
@@ -192,18 +59,13 @@ module tb_sva_nco_epoch;
     if (rst_n && meas_valid && ch_index < NUM_L1_CH) begin
       if (have_prev[ch_index]) begin
         check_meas = 1'b1;
-        want = pair_step(prev[ch_index], applied[ch_index] ? apply_carr[ch_index] : prev[ch_index].carr_rate,
+        want = pair_step(prev[ch_index], CODE_LEN,
+                         applied[ch_index] ? apply_carr[ch_index] : prev[ch_index].carr_rate,
                          applied[ch_index] ? apply_code[ch_index] : prev[ch_index].code_rate);
-        meas_ok = meas.code_chip == want.chip && meas.code_frac == want.frac
-                  && meas.carr_phase == want.carr && meas.carr_cycles == want.cycles
-                  && meas.carr_rate == want.carr_rate && meas.code_rate == want.code_rate
-                  && meas.ms_count == want.ms_count;
+        meas_ok = step_matches(meas, want);
         apply_ok = !applied[ch_index] || want.epoch;
       end else begin
-        start_ok = meas.code_chip == '0 && meas.code_frac == sent[ch_index].code_frac
-                   && meas.carr_phase == sent[ch_index].carr_phase
-                   && meas.carr_rate == sent[ch_index].carr_rate
-                   && meas.code_rate == sent[ch_index].code_rate && meas.ms_count == '0;
+        start_ok = start_matches(meas, sent[ch_index]);
       end
     end
   end
@@ -227,7 +89,8 @@ module tb_sva_nco_epoch;
     dump_want = '{default: '0};
     dump_sc_want = '0;
     if (dump_valid && dump_ch < NUM_L1_CH) begin
-      dump_want = pair_step(prev[dump_ch], applied[dump_ch] ? apply_carr[dump_ch] : prev[dump_ch].carr_rate,
+      dump_want = pair_step(prev[dump_ch], CODE_LEN,
+                            applied[dump_ch] ? apply_carr[dump_ch] : prev[dump_ch].carr_rate,
                             applied[dump_ch] ? apply_code[dump_ch] : prev[dump_ch].code_rate);
       dump_sc_want = SC_W'(20 * (START_PAIR + records[dump_ch] - 1)) + (dump_want.split ? HALF : 2 * HALF);
       dump_ok = dump_want.epoch && dump.sc == dump_sc_want && dump.carr_phase == dump_want.dump_carr
@@ -274,21 +137,8 @@ module tb_sva_nco_epoch;
     end
   end
 
-  // Pairs every 14 to 40 cycles, so a channel is never held up by itself
   initial begin
-    l1_valid = 1'b0;
-    l1_pair = '0;
-    l1_sc = '0;
-    @(posedge rst_n);
-    repeat (4) @(posedge clk);
-    for (int n = 0; n < PAIRS; n++) begin
-      l1_valid <= 1'b1;
-      l1_pair <= pair_t'($urandom);
-      l1_sc <= SC_W'(20 * n);
-      @(posedge clk);
-      l1_valid <= 1'b0;
-      repeat ($urandom_range(13, 39)) @(posedge clk);
-    end
+    send_pairs();
     repeat (40) @(posedge clk);
     for (int c = 0; c < NUM_L1_CH; c++) begin
       $display("channel %0d: %0d records, %0d epochs, %0d dumps", c, records[c], epochs[c], dumps[c]);
@@ -335,7 +185,7 @@ module tb_sva_nco_epoch;
       sent[c] = word.nco;
       gen[c] = GEN_W'(1);
       pend[c] = 1'b1;
-      send(word);
+      send_commit(word);
     end
     forever begin
       @(posedge clk);
@@ -352,7 +202,7 @@ module tb_sva_nco_epoch;
           pend[c] = 1'b1;
           sent[c].carr_rate = word.nco.carr_rate;
           sent[c].code_rate = word.nco.code_rate;
-          send(word);
+          send_commit(word);
         end
       end
     end

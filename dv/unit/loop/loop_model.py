@@ -19,6 +19,17 @@ NH_COUNT = 3
 NH_MASK = 0xFFFFF
 NH_HIST = (0x04D4E, 0xFB2B1)
 NZ = (4564403, 20817815)
+NZ_E1 = 3735270
+DISC_E1 = 14762
+SIG_CA, SIG_E1B, SIG_E1C = 0, 1, 2
+JUMP_EARLY, JUMP_LATE = 0, 1
+BUMP_MAX = 15
+JUMPS_MAX = 65535
+SEC_KNOWN = 32
+SEC_SEARCH = 32
+JUMP_LIMIT_RESET = 6
+NP4_SLOPE = 83012
+NP4_BASE = 17476
 SAMP_START = 4096
 INV_PI = 20861
 ELAPSED_MAX = (1 << 28) - 1
@@ -176,6 +187,14 @@ class Channel:
         self.fsi = self.fsq = 0
         self.fpi = self.fpq = 0
         self.li = self.lq = 0
+
+        # E1 words, kept where C/A keeps its hand-off, half-cycle and pull-in state
+        self.s0 = self.s1 = self.secchip = 0
+        self.bump = self.jumps = self.sec = 0
+        self.scnt = 0
+        self.bve = self.bvl = 0
+        self.psi = self.psq = 0
+        self.np4 = self.hd4 = 0
         if sweep:
             self.sync = 0
             self.conf = 0
@@ -197,6 +216,16 @@ class LoopModel:
         self.ch = [Channel() for _ in range(self.num_ch)]
         self.cfg = [dict(pll_k1=0, pll_k2=0, fll_k1=0, dll_k1=0, alpha_log2=0,
                          lock_thresh=0, fll_en=0) for _ in range(self.num_ch)]
+        self.sec_code = 0
+        self.sec_len = 0
+        self.jump_limit = JUMP_LIMIT_RESET
+        # Generation of each channel's last full reinit
+        self.gen_base = [0] * self.num_ch
+
+    def globals(self, sec_code, sec_len, jump_limit):
+        self.sec_code = sec_code & 0xFFFFFFFF
+        self.sec_len = sec_len
+        self.jump_limit = jump_limit
 
     def band(self, ch):
         return 1 if ch >= self.num_l1 else 0
@@ -207,6 +236,16 @@ class LoopModel:
 
     def reinit(self, ch, gen, carr, code):
         self.ch[ch].reinit(gen, s32(carr), code & 0xFFFFFFFF, self.band(ch))
+        self.gen_base[ch] = gen
+
+    def keep(self, ch, gen):
+        """Keep reinit of a configuration commit: only the generation moves on."""
+        self.ch[ch].gen = gen
+
+    def stale(self, ch, gen):
+        """A dump is current when its generation lies from the last full reinit's to the channel's."""
+        base = self.gen_base[ch]
+        return (gen - base) % 16 > (self.ch[ch].gen - base) % 16
 
     def locked(self, ch):
         return int(self.ch[ch].fll & 3 == MODE_LOCK)
@@ -217,31 +256,37 @@ class LoopModel:
         c = self.ch[d["ch"]]
         cfg = self.cfg[d["ch"]]
         band = self.band(d["ch"])
-        if d["gen"] != c.gen or d["partial"]:
+        if self.stale(d["ch"], d["gen"]) or d["partial"]:
             out["corr"] = (self.locked(d["ch"]), c.cn0)
             return out
         ip, qp = tap(d, TAP_P)
         locked_old = self.locked(d["ch"])
+        sig = d.get("sig", SIG_CA)
+        e1 = sig in (SIG_E1B, SIG_E1C)
+        e1c = sig == SIG_E1C
+        quarter = d.get("quarter", 0)
+        moved = d.get("jump", 0)
 
         # Signal power and amplitude
         pp = s48(mul(ip, ip, 0) + mul(qp, qp, 0))
         c.npow = min(c.npow + 1, 64)
         sh = min(log2q(c.npow) >> 16, 6)
         c.pavg = s48(c.pavg + (s48(pp - c.pavg) >> sh))
-        nz = NZ[band] << 8
+        nz = (NZ_E1 if e1 else NZ[band]) << 8
         spow = max(s48(c.pavg - nz), nz >> 2)
         a2 = mul(c.samp, c.samp, 0)
         c.samp = s48(c.samp + mul(c.samp, div(s48(spow - a2), wrap48(a2 << 1)), 16))
 
         # Carrier loop
         _, magp = atan2c(ip, qp)
-        qs = -qp if ip < 0 else qp
+        dec = s48(c.psi + ip) if e1 else ip
+        qs = -qp if dec < 0 else qp
         ep = mul(div(qs, wrap48(c.samp << 1)), INV_PI, 16)
         mode = c.fll & 3
         weak = (c.fll >> 2) & 1
         gone = (c.fll >> 3) & 1
         cnt = (c.fll >> 8) & 31
-        if mode == MODE_PULL and not cfg["fll_en"]:
+        if mode == MODE_PULL and (not cfg["fll_en"] or e1):
             mode = MODE_WAIT
         t1 = 0 if gone else mul(cfg["pll_k1"], ep, 12)
         t2 = 0 if gone else mul(cfg["pll_k2"], ep, 12)
@@ -260,15 +305,27 @@ class LoopModel:
         pe = s48(mul(ie, ie, 0) + mul(qe, qe, 0))
         pl = s48(mul(il, il, 0) + mul(ql, ql, 0))
         dd = div(s48(pe - pl), wrap48(spow << 3))
+        if e1:
+            dd = mul(dd, DISC_E1, 16)
         c.dlld = dd
         aid = mul(r, AID_L5 if band else AID_L1, 37)
-        code = satu(s48(s48(aid + c.cbase) + (0 if gone else mul(cfg["dll_k1"], dd, 8))), 32)
-        out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code)
+        hold = gone or (e1 and moved)
+        code = satu(s48(s48(aid + c.cbase) + (0 if hold else mul(cfg["dll_k1"], dd, 8))), 32)
+        out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code, 0, 0, 0, 0)
 
-        # Bit synchronization, from the NH20 code on L5
-        c.nhs = ((c.nhs << 1) + (1 if ip < 0 else 0)) & NH_MASK
+        # Reported move
+        if e1 and moved:
+            n = c.jumps & JUMPS_MAX
+            c.jumps = min(n + 1, JUMPS_MAX) + (d.get("jump_dir", 0) << 16)
+
+        # Bit synchronization, from the quarter index on E1 and the NH20 code on L5
         nh_found = False
-        if not band:
+        if not e1:
+            c.nhs = ((c.nhs << 1) + (1 if ip < 0 else 0)) & NH_MASK
+        if e1:
+            if not (c.sync & 32):
+                c.sync = 32 + (sig << 7) + ((c.bin - quarter) % 20)
+        elif not band:
             chg = (ip < 0) != (c.pi < 0)
             if locked_old and not (c.sync & 32) and chg:
                 b = c.bin
@@ -294,17 +351,54 @@ class LoopModel:
             ph += 20
         nh = NH20[ph] if (band and bsync) else 0
         ipw, qpw = (-ip, -qp) if nh else (ip, qp)
+        sec_len = self.sec_len
+        if e1c and c.sec & SEC_KNOWN:
+            j = d.get("sec_count", 0) + (c.sec & 31)
+            if j >= sec_len:
+                j -= sec_len
+            if (self.sec_code >> j) & 1:
+                ipw, qpw = -ip, -qp
+            c.secchip = j
 
         # Block sums
         if nh_found:
             self._after_sums(c, cfg, d, ip, band, out)
             return out
-        c.si = s48(c.si + ipw)
-        c.sq = s48(c.sq + qpw)
-        c.wbp = s48(c.wbp + s48(mul(ip, ip, 0) + mul(qp, qp, 0)))
+        if not (e1 and moved):
+            c.si = s48(c.si + ipw)
+            c.sq = s48(c.sq + qpw)
+            c.wbp = s48(c.wbp + s48(mul(ip, ip, 0) + mul(qp, qp, 0)))
+            if e1:
+                ive, qve = tap(d, 1)
+                ivl, qvl = tap(d, 5)
+                c.psi = s48(c.psi + ip)
+                c.psq = s48(c.psq + qp)
+                c.bve = s48(c.bve + s48(mul(ive, ive, 0) + mul(qve, qve, 0)))
+                c.bvl = s48(c.bvl + s48(mul(ivl, ivl, 0) + mul(qvl, qvl, 0)))
+
+        # Code period's power, also when its last dump reports a move
+        if e1 and quarter == 3:
+            pi4, pq4 = c.psi >> 4, c.psq >> 4
+            c.np4 = s48(c.np4 + s48(mul(pi4, pi4, 0) + mul(pq4, pq4, 0)))
+            c.hd4 = s48(c.hd4 + s48(mul(pi4, pi4, 0) - mul(pq4, pq4, 0)))
         if ph == 9:
             c.li, c.lq = c.si, c.sq
-        if ph == 19:
+        jmp, jdir = 0, JUMP_EARLY
+        if ph == 19 and e1 and not (e1c and c.sec & SEC_KNOWN):
+            # Code periods combined non-coherently, their ratio mapped onto the one of twenty dumps
+            wb = c.wbp >> 8
+            n4 = div(c.np4, wrap48(wb << 2))
+            npk = max(s48(mul(n4, NP4_SLOPE, 16) - NP4_BASE), 0)
+            lk = div(c.hd4, c.np4)
+            mu = npk if c.mu < 0 else s48(c.mu + (s48(npk - c.mu) >> 3))
+            c.mu = mu
+            m20 = s48(wrap48(mu << 4) + wrap48(mu << 2))
+            c.cn0 = self._cn0(m20 - 65536, 1310720 - m20)
+            c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
+            self._carrier_mode(c, cfg, nz, band, e1)
+            jmp, jdir = self._bump(c, d["ch"])
+            c.si = c.sq = c.wbp = 0
+        elif ph == 19:
             ni, nq = c.si >> 4, c.sq >> 4
             ni2, nq2 = mul(ni, ni, 0), mul(nq, nq, 0)
             wb = c.wbp >> 8
@@ -319,22 +413,23 @@ class LoopModel:
             mu = npk if c.mu < 0 else s48(c.mu + (s48(npk - c.mu) >> 3))
             c.mu = mu
             m20 = s48(wrap48(mu << 4) + wrap48(mu << 2))
-            num = m20 - 65536
-            den = 1310720 - m20
-            if num <= 0:
-                cn0 = 0
-            elif den <= 0:
-                cn0 = 65535
-            else:
-                ld = s48(log2q(num) - log2q(den))
-                cn0 = satu(mul(ld, DB_SCALE, 24) + 7680, 16)
-            c.cn0 = cn0
+            c.cn0 = self._cn0(m20 - 65536, 1310720 - m20)
             c.lockm = s48(c.lockm + (s48(lk - c.lockm) >> 2))
-            self._carrier_mode(c, cfg, nz, band)
+            self._carrier_mode(c, cfg, nz, band, e1)
+            if e1:
+                jmp, jdir = self._bump(c, d["ch"])
             c.si = c.sq = c.wbp = 0
 
+        if e1:
+            # Secondary search, one step per code period
+            if e1c and quarter == 3 and sec_len >= 2 and not (c.sec & SEC_KNOWN):
+                self._sec_step(c, 1 if c.psi < 0 else 0, d.get("sec_count", 0), ph)
+            if quarter == 3:
+                c.psi = c.psq = 0
+            out["upd"] = (d["ch"], d["gen"], r & 0xFFFFFFFF, code, jmp, jdir, (c.sec >> 5) & 1, c.sec & 31)
+
         # Half-cycle check
-        if bsync:
+        if bsync and not e1:
             c.hs = s48(c.hs + ipw)
             c.hm = s48(c.hm + magp)
             if ph in (9, 19):
@@ -385,7 +480,49 @@ class LoopModel:
         c.fcnt = n + 1
         return mode, cnt
 
-    def _carrier_mode(self, c, cfg, nz, band):
+    @staticmethod
+    def _cn0(num, den):
+        if num <= 0:
+            return 0
+        if den <= 0:
+            return 65535
+        ld = s48(log2q(num) - log2q(den))
+        return satu(mul(ld, DB_SCALE, 24) + 7680, 16)
+
+    def _bump(self, c, ch):
+        """Move counter at an E1 block end, after the carrier mode."""
+        jmp, jdir = 0, JUMP_EARLY
+        if self.locked(ch):
+            up = max(c.bve, c.bvl) > c.wbp
+            c.bump = min(c.bump + 1, BUMP_MAX) if up else max(c.bump - 1, 0)
+            if self.jump_limit != 0 and c.bump >= self.jump_limit:
+                jmp = 1
+                jdir = JUMP_EARLY if c.bve > c.bvl else JUMP_LATE
+                c.bump = 0
+        c.bve = c.bvl = c.np4 = c.hd4 = 0
+        return jmp, jdir
+
+    def _sec_step(self, c, b, k, ph):
+        """One step of the secondary code search with the period's sign b and count k."""
+        ls = self.sec_len
+        mask = (1 << ls) - 1
+        cd = self.sec_code & mask
+        m = ((cd >> k) | (cd << (ls - k))) & mask
+        a = m if b else mask - m
+        if c.scnt == 0:
+            c.s0 = c.s1 = mask
+        c.s0 &= a
+        c.s1 &= mask - a
+        c.scnt = min(c.scnt + 1, SEC_SEARCH)
+        x = c.s0 | c.s1
+        if x == 0:
+            c.scnt = 0
+        else:
+            o = log2q(x) >> 16
+            if c.scnt == SEC_SEARCH and ph == 19 and x == 1 << o:
+                c.sec = SEC_KNOWN + o
+
+    def _carrier_mode(self, c, cfg, nz, band, e1=False):
         """Carrier mode checks at a block end, after the lock metric."""
         weak = 1 if c.wbp < s48(s48(wrap48(nz << 4) + wrap48(nz << 3)) + nz) else 0
         gone = weak & ((c.fll >> 2) & 1)
@@ -402,7 +539,7 @@ class LoopModel:
             mode = MODE_LOCK
         elif not weak:
             cnt += 1
-            if cnt >= WAIT_BLOCKS and cfg["fll_en"] and band == 0:
+            if cnt >= WAIT_BLOCKS and cfg["fll_en"] and band == 0 and not e1:
                 mode, cnt = MODE_PULL, 0
                 c.fcnt = PULL_LONG_SUMS
                 c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
@@ -468,10 +605,13 @@ class LoopModel:
         r5 = mul(l1.rate, SEED_SCALE, 31)
         a5 = mul(r5, AID_L5, 37)
         k5 = s48((1 << 31) + a5)
-        elapsed = satu(wrap48(wrap48(sc) - l1.lastsc), 28)
+        # Counted from the L5 pair boundary at or before the dump
+        half = l1.lastsc % 4
+        elapsed = satu(wrap48(wrap48(sc) - (l1.lastsc - half)), 28)
         j1 = mul(elapsed >> 3, MS_RECIP, 42) + 4
         bias = s32(req["bias"])
         n0 = s48(wrap48(s48(wrap48(mul(j1, 10230, 0) << 16) - bias) << 1) - mul(l1.lastfrac, 20, 16))
+        n0 = s48(n0 + (half << 15))
         x = s48(n0 - mul(n0 >> 16, a5, 15))
         ns = ((x + 131071) >> 17) << 1
         delta = (ns << 16) - x
@@ -496,7 +636,11 @@ class LoopModel:
         amp = [sat(a >> 12, 16) for a in c.amp]
         asym = sat(s48(s48(s48(c.amp[4] + c.amp[5]) + c.amp[6])
                        - s48(s48(c.amp[0] + c.amp[1]) + c.amp[2])) >> 12, 16)
+        e1 = (c.sync >> 7) & 3 != 0
         return dict(locked=self.locked(ch), bit_sync=(c.sync >> 5) & 1, false_lock=c.false & 1,
                     cn0=c.cn0, slips=c.slips, prompt_i=c.pi & 0xFFFFFF, prompt_q=c.pq & 0xFFFFFF,
                     carr_rate=c.rate & 0xFFFFFFFF, code_phase=c.dlld & 0xFFFFFFFF,
-                    tap_amp=[a & 0xFFFF for a in amp], mp_asym=asym & 0xFFFF)
+                    tap_amp=[a & 0xFFFF for a in amp], mp_asym=asym & 0xFFFF,
+                    jumps=(c.jumps & JUMPS_MAX) if e1 else 0, jump_dir=((c.jumps >> 16) & 1) if e1 else 0,
+                    bump=c.bump if e1 else 0, sec_known=((c.sec >> 5) & 1) if e1 else 0,
+                    sec_chip=(c.secchip & 31) if e1 else 0)

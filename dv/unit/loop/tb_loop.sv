@@ -10,6 +10,9 @@ module tb_loop
 
   localparam longint unsigned WATCHDOG = 20_000_000;
   localparam int unsigned BUDGET = 6800;
+  localparam int unsigned JUMP_LIMIT_RESET = 6;
+  // Longer than any task, so a change of the E1 globals lands between dumps
+  localparam int unsigned GLOBALS_QUIET = 2000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +33,7 @@ module tb_loop
   logic       [ CH_W-1:0] reinit_ch;
   logic       [GEN_W-1:0] reinit_gen;
   nco_set_t               reinit_nco;
+  logic                   reinit_keep;
   logic                   ho_valid;
   handoff_t               ho;
   logic                   ho_ready;
@@ -47,6 +51,9 @@ module tb_loop
   logic       [ CH_W-1:0] stat_ch;
   logic                   stat_valid;
   ch_status_t             stat;
+  logic       [     31:0] sec_code;
+  logic       [SEC_LEN_W-1:0] sec_len;
+  logic       [  BUMP_W-1:0] jump_limit;
 
   gnl_loop #(
       .NUM_L1_CH(NUM_L1_CH),
@@ -70,6 +77,7 @@ module tb_loop
       .i_reinit_ch    (reinit_ch),
       .i_reinit_gen   (reinit_gen),
       .i_reinit_nco   (reinit_nco),
+      .i_reinit_keep  (reinit_keep),
       .i_ho_valid     (ho_valid),
       .i_ho           (ho),
       .o_ho_ready     (ho_ready),
@@ -86,7 +94,10 @@ module tb_loop
       .i_stat_req     (stat_req),
       .i_stat_ch      (stat_ch),
       .o_stat_valid   (stat_valid),
-      .o_stat         (stat)
+      .o_stat         (stat),
+      .i_sec_code     (sec_code),
+      .i_sec_len      (sec_len),
+      .i_jump_limit   (jump_limit)
   );
 
   // Expected results, one queue per port
@@ -135,16 +146,30 @@ module tb_loop
   always @(posedge clk) begin
     if (rst_n) begin
       if (upd_valid && upd_ready) begin
-        check(P_UPD, $sformatf("U %0d %0d %0d %0d", upd.ch, upd.gen, upd.carr_rate, upd.code_rate));
+        check(P_UPD, $sformatf(
+              "U %0d %0d %0d %0d %0d %0d %0d %0d",
+              upd.ch,
+              upd.gen,
+              upd.carr_rate,
+              upd.code_rate,
+              upd.jump,
+              upd.jump_dir,
+              upd.sec_known,
+              upd.sec_offset
+              ));
       end
       if (corr_valid) begin
         check(P_CORR, $sformatf(
-              "K %0d %0d %0d %0d %0d",
+              "K %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               corr.dump.ch,
               corr.dump.gen,
               corr.dump.ms_count,
               corr.locked,
-              corr.cn0
+              corr.cn0,
+              corr.dump.sig,
+              corr.dump.quarter,
+              corr.dump.jump,
+              corr.dump.jump_dir
               ));
       end
       if (confirm_valid) begin
@@ -182,6 +207,17 @@ module tb_loop
           line = {line, $sformatf(" %0d", stat.tap_amp[k])};
         end
         line = {line, $sformatf(" %0d", stat.mp_asym)};
+        line = {
+          line,
+          $sformatf(
+              " %0d %0d %0d %0d %0d",
+              stat.jumps,
+              stat.jump_dir,
+              stat.bump,
+              stat.sec_known,
+              stat.sec_chip
+          )
+        };
         check(P_STAT, line);
       end
     end
@@ -249,7 +285,8 @@ module tb_loop
   endtask
 
   initial begin
-    int unsigned a[24];
+    int unsigned a[25];
+    int unsigned e1_count;
     longint unsigned wide0;
     longint unsigned wide1;
     int n;
@@ -274,12 +311,16 @@ module tb_loop
     reinit_ch    = '0;
     reinit_gen   = '0;
     reinit_nco   = '0;
+    reinit_keep  = 1'b0;
     ho_valid     = 1'b0;
     ho           = '0;
     seed_valid   = 1'b0;
     seed         = '0;
     stat_req     = 1'b0;
     stat_ch      = '0;
+    sec_code     = '0;
+    sec_len      = '0;
+    jump_limit   = BUMP_W'(JUMP_LIMIT_RESET);
     wait_cycles(5);
     rst_n = 1'b1;
 
@@ -324,6 +365,19 @@ module tb_loop
           @(negedge clk);
           reinit_valid = 1'b0;
         end
+        "K": begin
+          // Keep reinit of a configuration commit, no rates
+          n = $sscanf(line, "K %d %d", a[0], a[1]);
+          @(negedge clk);
+          reinit_valid = 1'b1;
+          reinit_keep  = 1'b1;
+          reinit_ch    = CH_W'(a[0]);
+          reinit_gen   = GEN_W'(a[1]);
+          reinit_nco   = '0;
+          @(negedge clk);
+          reinit_valid = 1'b0;
+          reinit_keep  = 1'b0;
+        end
         "X": begin
           // Reset in mid-traffic: whatever was still due is dropped
           n = $sscanf(line, "X %d", a[0]);
@@ -340,6 +394,14 @@ module tb_loop
           resets++;
           while (dut.filling) @(posedge clk);
         end
+        "G": begin
+          n = $sscanf(line, "G %d %d %d", a[0], a[1], a[2]);
+          wait_cycles(GLOBALS_QUIET);
+          @(negedge clk);
+          sec_code   = a[0];
+          sec_len    = SEC_LEN_W'(a[1]);
+          jump_limit = BUMP_W'(a[2]);
+        end
         "B": begin
           n = $sscanf(line, "B %d", a[0]);
           back_to_back = (a[0] != 0);
@@ -347,7 +409,7 @@ module tb_loop
         "D": begin
           n = $sscanf(
               line,
-              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               a[0],
               a[1],
               a[2],
@@ -369,9 +431,14 @@ module tb_loop
               a[16],
               a[17],
               a[18],
-              a[19]
+              a[19],
+              a[21],
+              a[22],
+              a[23],
+              a[24],
+              e1_count
           );
-          if (n != 22) $fatal(1, "bad dump line %s", line);
+          if (n != 27) $fatal(1, "bad dump line %s", line);
           @(negedge clk);
           dump_valid      = 1'b1;
           dump.ch         = CH_W'(a[0]);
@@ -382,6 +449,11 @@ module tb_loop
           dump.ms_count   = a[4];
           dump.carr_phase = a[5];
           dump.code_frac  = a[20];
+          dump.sig        = sig_type_e'(a[21][1:0]);
+          dump.quarter    = QUARTER_W'(a[22]);
+          dump.jump       = a[23][0];
+          dump.jump_dir   = jump_dir_e'(a[24][0]);
+          dump.sec_count  = SEC_W'(e1_count);
           for (int k = 0; k < NUM_TAPS; k++) begin
             dump.tap_i[k] = TAP_W'(a[6+k]);
             dump.tap_q[k] = TAP_W'(a[13+k]);

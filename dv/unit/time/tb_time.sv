@@ -4,7 +4,8 @@ module tb_time
   import gnl_pkg::*;
   import gnl_reg_pkg::*;
 #(
-    parameter int unsigned CORE_MS = gnl_pkg::CORE_MS_CYCLES
+    parameter int unsigned CORE_MS  = gnl_pkg::CORE_MS_CYCLES,
+    parameter bit          EN_MPMON = 1'b1
 );
 
   localparam int unsigned NUM_L1_CH = 4;
@@ -103,6 +104,7 @@ module tb_time
   logic [CH_W-1:0]                 reinit_ch;
   logic [GEN_W-1:0]                reinit_gen;
   nco_set_t                        reinit_nco;
+  logic                            reinit_keep;
   logic                            seed_valid;
   seed_req_t                       seed;
   logic                            seed_ready;
@@ -117,12 +119,15 @@ module tb_time
   logic [CH_W-1:0]                 stat_ch;
   logic                            stat_valid;
   ch_status_t                      stat;
+  logic [31:0]                     e1_sec_code;
+  logic [SEC_LEN_W-1:0]            e1_sec_len;
+  logic [BUMP_W-1:0]               e1_jump_limit;
 
   gnl_time #(
     .NUM_L1_CH (NUM_L1_CH),
     .NUM_L5_CH (NUM_L5_CH),
     .EN_L5     (1'b1),
-    .EN_MPMON  (1'b1),
+    .EN_MPMON  (EN_MPMON),
     .NUM_LANES (NUM_LANES),
     .CODE_CHIPS(CODE_CHIPS),
     .JOB_DEPTH (JOB_DEPTH),
@@ -217,6 +222,7 @@ module tb_time
     .o_reinit_ch     (reinit_ch),
     .o_reinit_gen    (reinit_gen),
     .o_reinit_nco    (reinit_nco),
+    .o_reinit_keep   (reinit_keep),
     .o_seed_valid    (seed_valid),
     .o_seed          (seed),
     .i_seed_ready    (seed_ready),
@@ -230,7 +236,10 @@ module tb_time
     .o_stat_req      (stat_req),
     .o_stat_ch       (stat_ch),
     .i_stat_valid    (stat_valid),
-    .i_stat          (stat)
+    .i_stat          (stat),
+    .o_e1_sec_code   (e1_sec_code),
+    .o_e1_sec_len    (e1_sec_len),
+    .o_e1_jump_limit (e1_jump_limit)
   );
 
   // Bookkeeping
@@ -488,9 +497,11 @@ module tb_time
 
   // Loop stand-in: status reads, seeds, starts and confirmations
   logic [NUM_CH-1:0] bit_sync = '0;
+  ch_status_t stat_e1 = '0;
   seed_req_t seed_log[$];
   int        reinit_count = 0;
   logic [CH_W+GEN_W+$bits(nco_set_t)-1:0] reinit_log[$];
+  bit        reinit_keep_log[$];
   bit        verbose = 0;
   int        lcfg_count = 0;
   int        ccfg_count = 0;
@@ -508,11 +519,17 @@ module tb_time
         stat.bit_sync <= bit_sync[stat_ch];
         stat.cn0 <= 16'(stat_ch) + 16'd100;
         stat.prompt_i <= -24'sd5;
+        stat.jumps <= stat_e1.jumps;
+        stat.jump_dir <= stat_e1.jump_dir;
+        stat.bump <= stat_e1.bump;
+        stat.sec_known <= stat_e1.sec_known;
+        stat.sec_chip <= stat_e1.sec_chip;
       end
       if (seed_valid && seed_ready) seed_log.push_back(seed);
       if (reinit_valid) begin
         reinit_count++;
         reinit_log.push_back({reinit_ch, reinit_gen, reinit_nco});
+        reinit_keep_log.push_back(reinit_keep);
       end
       if (lcfg_we) lcfg_count++;
       if (ccfg_we) ccfg_count++;
@@ -741,6 +758,11 @@ module tb_time
       "reserved": test_reserved();
       "cmem_hold": test_cmem_hold();
       "wait_bound": test_wait_bound();
+      "e1_refusals": test_e1_refusals();
+      "e1_sec_cfg": test_e1_sec_cfg();
+      "e1_handoff": test_e1_handoff();
+      "e1_status": test_e1_status();
+      "e1_l1only": test_e1_l1only();
       default: check(0, {"unknown test ", name});
     endcase
 

@@ -6,7 +6,7 @@ task automatic test_regs();
 
   // Identification and build
   rd_check(REG_ID, 32'h474E_4C53, "ID");
-  rd_check(REG_VERSION, 32'h0001_0000, "VERSION");
+  rd_check(REG_VERSION, 32'h0001_0001, "VERSION");
   rd_check(REG_BUILD0, 32'h0204_0008, "BUILD0");
   rd_check(REG_BUILD1, 32'h0304_03FF, "BUILD1");
 
@@ -33,6 +33,10 @@ task automatic test_regs();
   rd_check(ch_reg(2, CH_CODE_LEN), 32'h03FF_0000, "CH_CODE_LEN reset");
   rd_check(ch_reg(2, CH_CARR_RATE), 0, "CH_CARR_RATE reset");
   rd_check(ch_reg(1, CH_STATE), 0, "CH_STATE reset");
+  rd_check(REG_E1_SEC_CODE, 0, "E1_SEC_CODE reset");
+  rd_check(REG_E1_SEC_LEN, 0, "E1_SEC_LEN reset");
+  rd_check(REG_E1_JUMP_LIMIT, 6, "E1_JUMP_LIMIT reset");
+  check(e1_sec_code == 0 && e1_sec_len == 0 && e1_jump_limit == 6, "E1 globals at the ports after reset");
 
   // Loop gains by band. The L5 set is the loop specification's, named in the register package.
   rd_check(ch_reg(0, CH_LOOP_PLL), 32'h25FD_0E1C, "CH_LOOP_PLL reset, L1");
@@ -375,7 +379,9 @@ task automatic test_commit();
   check(ccfg_count == ccfg_before + 1 && ccfg_ch == 1 && ccfg.poly_a == 14'h3A6
         && ccfg.poly_b == 14'h204 && ccfg.stages_a == 4'hA && ccfg.stages_b == 4'hA
         && ccfg.code_len == 14'd1023, "code setup written to a disabled channel");
-  check(reinit_count == reinit_before, "no reinit on a configuration commit");
+  check(reinit_count == reinit_before + 1 && reinit_keep_log[$]
+        && reinit_log[$] == {7'd1, 4'd1, nco_set_t'('0)},
+        "keep reinit with the configuration commit's generation");
   rd(ch_reg(1, CH_STATE), value);
   check(value[CH_STATE_PENDING_BIT] && value[CH_STATE_GEN_LSB+:4] == 4'd1, "pending after commit");
   wr(ch_reg(1, CH_CARR_RATE), 32'h5, 2'b10);
@@ -387,8 +393,8 @@ task automatic test_commit();
   check(last.kind == CMT_NCO && last.gen == 2 && last.nco.carr_rate == 32'h1111_1111
         && last.nco.code_rate == 32'h2222_2222 && last.nco.carr_phase == 32'h3333_3333
         && last.nco.code_frac == 32'h4444_4444 && last.cfg == '0, "NCO commit fields");
-  check(reinit_count == reinit_before + 1 && reinit_log[$] == {7'd1, 4'd2, last.nco},
-        "reinit with the committed NCO");
+  check(reinit_count == reinit_before + 2 && !reinit_keep_log[$]
+        && reinit_log[$] == {7'd1, 4'd2, last.nco}, "reinit with the committed NCO");
   check(lcfg_count == lcfg_before + 1, "NCO commit leaves the loop configuration");
   wait_not_pending(1);
 
@@ -401,10 +407,15 @@ task automatic test_commit();
   wait_not_pending(1);
   check(ch_enabled[1], "channel enabled after start");
 
+  check(reinit_count == reinit_before + 3 && !reinit_keep_log[$]
+        && reinit_log[$] == {7'd1, 4'd3, last.nco}, "full reinit with the start");
+
   // Configuration commit on a running channel leaves gnl_code alone
   ccfg_before = ccfg_count;
   wr(ch_reg(1, CH_CMD), 32'h1);
   check(ccfg_count == ccfg_before, "no code write to an enabled channel");
+  check(reinit_count == reinit_before + 4 && reinit_keep_log[$]
+        && reinit_log[$] == {7'd1, 4'd4, nco_set_t'('0)}, "keep reinit on a running channel");
   wait_not_pending(1);
 
   // Cancel a pending NCO commit
@@ -414,6 +425,8 @@ task automatic test_commit();
   wr(ch_reg(1, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
   last = cmt_log[$];
   check(last.kind == CMT_DISABLE && last.gen == 4'd6, "cancel is a disable with a new generation");
+  check(reinit_count == reinit_before + 6 && !reinit_keep_log[$]
+        && reinit_log[$] == {7'd1, 4'd6, nco_set_t'('0)}, "full reinit with zero rates on a disable");
   rd(ch_reg(1, CH_STATE), value);
   check(value[CH_STATE_PENDING_BIT], "pending until the disable is done");
   manual_done(1);
@@ -964,10 +977,11 @@ function automatic void expect_meas(ref byte unsigned bytes[64], input meas_t m,
   put(bytes, 0, 1, 64'h02);
   put(bytes, 1, 1, 64'(m.band));
   put(bytes, 2, 1, 64'(m.ch));
-  put(bytes, 3, 1, 64'(m.gen));
+  put(bytes, 3, 1, 64'(m.gen) | (64'(m.sig) << 4));
   put(bytes, 4, 4, 64'(m.ms_count));
   put(bytes, 8, 8, epoch);
   put(bytes, 16, 2, 64'(m.code_chip));
+  put(bytes, 18, 1, 64'(m.sec_chip) | (64'(m.sec_known) << 7));
   put(bytes, 20, 4, 64'(m.code_frac));
   put(bytes, 24, 4, 64'(m.carr_phase));
   put(bytes, 28, 4, 64'(m.carr_cycles));
@@ -978,9 +992,11 @@ endfunction
 function automatic void expect_corr(ref byte unsigned bytes[64], input corr_t c);
   for (int b = 0; b < 64; b++) bytes[b] = 0;
   put(bytes, 0, 1, 64'h03);
-  put(bytes, 1, 1, 64'(c.dump.band) | (64'(c.dump.partial) << 1) | (64'(c.locked) << 2));
+  put(bytes, 1, 1, 64'(c.dump.band) | (64'(c.dump.partial) << 1) | (64'(c.locked) << 2)
+                   | (64'(c.dump.jump) << 3) | (64'(c.dump.jump_dir) << 4)
+                   | (64'(c.dump.quarter) << 5));
   put(bytes, 2, 1, 64'(c.dump.ch));
-  put(bytes, 3, 1, 64'(c.dump.gen));
+  put(bytes, 3, 1, 64'(c.dump.gen) | (64'(c.dump.sig) << 4));
   put(bytes, 4, 4, 64'(c.dump.ms_count));
   put(bytes, 8, 8, c.dump.sc);
   put(bytes, 16, 4, 64'(c.dump.carr_phase));
@@ -1318,6 +1334,8 @@ task automatic test_reserved();
   regs.push_back('{REG_JOB_DWELL, 32'h071F_777F});
   regs.push_back('{REG_JOB_ALPHA, 32'h0000_FFFF});
   regs.push_back('{REG_JOB_TIMING, 32'hFFFF_FFFF});
+  regs.push_back('{REG_E1_SEC_CODE, 32'hFFFF_FFFF});
+  regs.push_back('{REG_E1_JUMP_LIMIT, 32'h0000_000F});
   regs.push_back('{ring_reg(1, RING_ADDR), 32'hFFFF_FFC0});
   regs.push_back('{ring_reg(1, RING_RP), 32'h0000_0001});
   for (int ch = 0; ch < NUM_CH; ch += 5) begin
@@ -1328,7 +1346,7 @@ task automatic test_reserved();
     regs.push_back('{ch_reg(ch, CH_CODE_POLY), 32'h3FFF_3FFF});
     regs.push_back('{ch_reg(ch, CH_CODE_INIT), 32'h3FFF_3FFF});
     regs.push_back('{ch_reg(ch, CH_CODE_LEN), 32'h3FFF_3FFF});
-    regs.push_back('{ch_reg(ch, CH_CODE_CTRL), 32'h0FFF_03FF});
+    regs.push_back('{ch_reg(ch, CH_CODE_CTRL), 32'h0FFF_0FFF});
     regs.push_back('{ch_reg(ch, CH_LOOP_PLL), 32'hFFFF_FFFF});
     regs.push_back('{ch_reg(ch, CH_LOOP_FD), 32'hFFFF_FFFF});
     regs.push_back('{ch_reg(ch, CH_LOOP_CTRL), 32'h001F_FFFF});
@@ -1343,6 +1361,12 @@ task automatic test_reserved();
     wr(regs[k].addr, ~regs[k].mask);
     rd_check(regs[k].addr, 32'h0, $sformatf("reserved bits at 0x%04h", regs[k].addr));
   end
+
+  // E1_SEC_LEN refuses a length above 32, so its field is filled with 32 only
+  wr(REG_E1_SEC_LEN, 32'hFFFF_FFE0);
+  rd_check(REG_E1_SEC_LEN, 32'h0000_0020, "E1_SEC_LEN keeps its field");
+  wr(REG_E1_SEC_LEN, 32'hFFFF_FFC0);
+  rd_check(REG_E1_SEC_LEN, 32'h0, "E1_SEC_LEN reserved bits");
 
   // Reserved bits never reach a field
   wr(REG_FE_BASE + FE_CFG0, 32'h00FE_8000);
@@ -1575,4 +1599,466 @@ task automatic test_wait_bound();
   jobs = disables(2);
   check(jobs == 1, $sformatf("no disable for the locked channel (%0d in all)", jobs));
   @(negedge clk) smp_stop = 1'b0;
+endtask
+
+// Galileo E1 channels
+
+function automatic logic [REFUSE_W-1:0] cause(input int unsigned bit_index);
+  return REFUSE_W'(1) << bit_index;
+endfunction
+
+function automatic logic [31:0] tap_word(input int low, input int high);
+  logic [9:0] low_bits;
+  logic [9:0] high_bits;
+  low_bits  = 10'(low);
+  high_bits = 10'(high);
+  return {6'd0, high_bits, 6'd0, low_bits};
+endfunction
+
+// Shadow of an E1 setup: signal type, early and late taps, code length, stored code
+task automatic e1_shadow(input int ch, input int sig, input int early, input int late,
+                         input int len);
+  wr(ch_reg(ch, CH_TAP23), tap_word(early, 0));
+  wr(ch_reg(ch, CH_TAP45), tap_word(late, -128));
+  wr(ch_reg(ch, CH_CODE_LEN), 32'(len) << 16);
+  wr(ch_reg(ch, CH_CODE_CTRL), (32'(sig) << 10) | (32'(1) << 9) | (32'(128 * ch) << 16));
+endtask
+
+task automatic start_at_margin(input int ch, input int ahead);
+  wr(ch_reg(ch, CH_START_LO), sc[31:0] + 32'(ahead));
+  wr(ch_reg(ch, CH_START_HI), sc[63:32]);
+endtask
+
+task automatic check_state_sig(input int ch, input int sig, input string what);
+  logic [31:0] value;
+  rd(ch_reg(ch, CH_STATE), value);
+  check(value[17:16] == 2'(sig), $sformatf("%s: CH_STATE signal type %0d, expected %0d", what,
+                                           value[17:16], sig));
+endtask
+
+task automatic test_e1_refusals();
+  trk_cmt_t last;
+  int       count;
+  wait_sweep();
+
+  // SIG_TYPE: type 3 with the C/A limits, which these taps and length meet
+  e1_shadow(0, 3, 200, -200, 10000);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_TYPE), "SIG_TYPE type 3 commit");
+  start_at_margin(0, 20000);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h4, cause(RF_SIG_TYPE), "SIG_TYPE type 3 start");
+
+  // SIG_TYPE: E1 on an L5 channel, alone and with the E1 limits broken
+  e1_shadow(4, 1, 26, -26, 4092);
+  expect_refusal(ch_reg(4, CH_CMD), 32'h1, cause(RF_SIG_TYPE), "SIG_TYPE E1-B on L5");
+  start_at_margin(4, 20000);
+  expect_refusal(ch_reg(4, CH_CMD), 32'h4, cause(RF_SIG_TYPE), "SIG_TYPE E1-B start on L5");
+  e1_shadow(4, 2, 128, -128, 1023);
+  expect_refusal(ch_reg(4, CH_CMD), 32'h1,
+                 cause(RF_SIG_TYPE) | cause(RF_SPACING) | cause(RF_CODE_LEN),
+                 "SIG_TYPE E1-C on L5 with C/A taps and code");
+  e1_shadow(4, 0, 128, -128, 1023);
+  wr(ch_reg(4, CH_CMD), 32'h1);
+  wait_not_pending(4);
+
+  // SPACING on E1: early +13 to +85, late -85 to -13
+  e1_shadow(1, 1, 86, -26, 4092);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 early +86");
+  e1_shadow(1, 1, 26, -86, 4092);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 late -86");
+  e1_shadow(1, 2, 12, -26, 4092);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 early +12");
+  e1_shadow(1, 2, 26, -12, 4092);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 late -12");
+  e1_shadow(1, 1, 128, -128, 4092);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 at the reset taps");
+  start_at_margin(1, 20000);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h4, cause(RF_SPACING), "SPACING E1 start at the reset taps");
+
+  // The edges are accepted, and a commit to a never started channel carries C/A
+  e1_shadow(1, 2, 85, -85, 4092);
+  count = cmt_log.size();
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  check(cmt_log.size() == count + 1, "E1 commit at +85 and -85 accepted");
+  last = cmt_log[$];
+  check(last.kind == CMT_CFG && last.cfg.sig == SIG_CA && last.cfg.code_len == 14'd4092
+        && last.cfg.tap_off[2] == 10'(85) && last.cfg.tap_off[4] == 10'(-85),
+        "commit carries the channel's own type, C/A before any start");
+  wait_not_pending(1);
+  e1_shadow(1, 1, 13, -13, 4092);
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+
+  // Monitor taps keep their plus or minus 256 on E1
+  wr(ch_reg(1, CH_TAP01), tap_word(-256, 257));
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_SPACING), "SPACING E1 tap 1 at +257");
+  wr(ch_reg(1, CH_TAP01), tap_word(-256, 256));
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+  wr(ch_reg(1, CH_TAP01), 32'h0080_0100);
+
+  // CODE_LEN on E1: exactly 4,092
+  e1_shadow(1, 1, 26, -26, 4091);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_CODE_LEN), "CODE_LEN E1 4091");
+  e1_shadow(1, 2, 26, -26, 4093);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_CODE_LEN), "CODE_LEN E1 4093");
+  e1_shadow(1, 1, 26, -26, 1023);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h1, cause(RF_CODE_LEN), "CODE_LEN E1 1023");
+  e1_shadow(1, 2, 26, -26, 10230);
+  start_at_margin(1, 20000);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h4, cause(RF_CODE_LEN), "CODE_LEN E1 start 10230");
+
+  // Several causes at once
+  e1_shadow(1, 2, 100, -26, 1023);
+  start_at_margin(1, 100);
+  expect_refusal(ch_reg(1, CH_CMD), 32'h4, cause(RF_SPACING) | cause(RF_CODE_LEN) | cause(RF_MARGIN),
+                 "SPACING, CODE_LEN and MARGIN on an E1 start");
+
+  // Start as E1-B, then the type and length are fixed while enabled
+  e1_shadow(0, 1, 26, -26, 4092);
+  start_channel(0);
+  last = cmt_log[$];
+  check(last.kind == CMT_START && last.ch == 0 && last.cfg.sig == SIG_E1B
+        && last.cfg.code_len == 14'd4092, "E1-B start carries its type and length");
+  check(ccfg_ch == 0 && ccfg.use_mem && ccfg.code_len == 14'd4092 && ccfg.mem_base == 12'd0,
+        "E1-B code setup from the shadow");
+  wait_not_pending(0);
+  check(ch_enabled[0], "channel 0 running");
+  check_state_sig(0, 1, "E1-B start");
+  e1_shadow(0, 1, 40, -40, 4092);
+  count = cmt_log.size();
+  wr(ch_reg(0, CH_CMD), 32'h1);
+  check(cmt_log.size() == count + 1 && cmt_log[$].cfg.sig == SIG_E1B
+        && cmt_log[$].cfg.tap_off[2] == 10'(40), "taps change on a running E1-B channel");
+  wait_not_pending(0);
+  e1_shadow(0, 2, 40, -40, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_FIXED), "SIG_FIXED E1-B to E1-C");
+  e1_shadow(0, 0, 40, -40, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_FIXED), "SIG_FIXED E1-B to C/A");
+  e1_shadow(0, 1, 40, -40, 4091);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_FIXED) | cause(RF_CODE_LEN),
+                 "SIG_FIXED and CODE_LEN on a length change");
+  e1_shadow(0, 3, 40, -40, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_FIXED) | cause(RF_SIG_TYPE),
+                 "SIG_FIXED and SIG_TYPE on type 3");
+  e1_shadow(0, 1, 40, -40, 4092);
+  wr(ch_reg(0, CH_CMD), 32'h2);
+  wait_not_pending(0);
+  check_state_sig(0, 1, "NCO commit keeps the type");
+
+  // SIG_FIXED holds for C/A channels too
+  start_channel(2);
+  check(cmt_log[$].cfg.sig == SIG_CA && cmt_log[$].cfg.code_len == 14'd1023, "C/A start");
+  wait_not_pending(2);
+  check_state_sig(2, 0, "C/A start");
+  wr(ch_reg(2, CH_CODE_LEN), 32'd1000 << 16);
+  expect_refusal(ch_reg(2, CH_CMD), 32'h1, cause(RF_SIG_FIXED), "SIG_FIXED C/A length change");
+  wr(ch_reg(2, CH_CODE_LEN), 32'd1023 << 16);
+  wr(ch_reg(2, CH_CMD), 32'h1);
+  wait_not_pending(2);
+
+  // On a disabled channel another type waits for the next start
+  wr(ch_reg(0, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT);
+  wait_not_pending(0);
+  check(!ch_enabled[0], "channel 0 stopped");
+  e1_shadow(0, 2, 26, -26, 4092);
+  count = cmt_log.size();
+  wr(ch_reg(0, CH_CMD), 32'h1);
+  check(cmt_log.size() == count + 1 && cmt_log[$].kind == CMT_CFG && cmt_log[$].cfg.sig == SIG_E1B,
+        "commit to a disabled channel keeps the last start's type");
+  wait_not_pending(0);
+  check_state_sig(0, 1, "type after a commit with another type");
+  start_channel(0);
+  check(cmt_log[$].cfg.sig == SIG_E1C, "E1-C start");
+  wait_not_pending(0);
+  check_state_sig(0, 2, "E1-C start");
+
+  // SEED_CH: an L1 channel last started as E1, running or not
+  bit_sync[0] = 1'b1;
+  expect_refusal(REG_SEED_REQ, 32'h0000_0400, cause(RF_SEED_CH), "SEED_CH from E1-C");
+  bit_sync[0] = 1'b0;
+  expect_refusal(REG_SEED_REQ, 32'h0000_0400, cause(RF_SEED_CH) | cause(RF_BIT_SYNC),
+                 "SEED_CH and BIT_SYNC from E1-C");
+  bit_sync[0] = 1'b1;
+  wr(ch_reg(0, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT);
+  wait_not_pending(0);
+  expect_refusal(REG_SEED_REQ, 32'h0000_0400, cause(RF_SEED_CH), "SEED_CH from a stopped E1 channel");
+  e1_shadow(0, 0, 128, -128, 1023);
+  start_channel(0);
+  wait_not_pending(0);
+  check_state_sig(0, 0, "C/A again");
+  count = seed_log.size();
+  wr(REG_SEED_REQ, 32'h0000_0400);
+  check(seed_log.size() == count + 1 && seed_log[$].l1_ch == 0, "seed from the channel as C/A");
+endtask
+
+task automatic test_e1_sec_cfg();
+  int count;
+  wait_sweep();
+
+  // Written freely while no E1-C channel runs, and seen at the ports
+  wr(REG_E1_SEC_CODE, 32'h0134_5ACF);
+  wr(REG_E1_SEC_LEN, 25);
+  wr(REG_E1_JUMP_LIMIT, 9);
+  rd_check(REG_E1_SEC_CODE, 32'h0134_5ACF, "E1_SEC_CODE");
+  rd_check(REG_E1_SEC_LEN, 25, "E1_SEC_LEN");
+  rd_check(REG_E1_JUMP_LIMIT, 9, "E1_JUMP_LIMIT");
+  check(e1_sec_code == 32'h0134_5ACF && e1_sec_len == 6'd25 && e1_jump_limit == 4'd9,
+        "E1 globals at the ports");
+
+  // Length: 32 at most, reserved bits ignored
+  wr(REG_E1_SEC_LEN, 32);
+  expect_refusal(REG_E1_SEC_LEN, 33, cause(RF_SEC_CFG), "SEC_CFG length 33");
+  expect_refusal(REG_E1_SEC_LEN, 63, cause(RF_SEC_CFG), "SEC_CFG length 63");
+  rd_check(REG_E1_SEC_LEN, 32, "refused lengths leave the register");
+  wr(REG_E1_SEC_LEN, 32'h40);
+  rd_check(REG_E1_SEC_LEN, 0, "length bits only");
+  wr(REG_E1_SEC_LEN, 25);
+
+  // A running E1-B channel does not lock them
+  e1_shadow(1, 1, 26, -26, 4092);
+  start_channel(1);
+  wait_not_pending(1);
+  wr(REG_E1_SEC_CODE, 32'h00AB_CDEF);
+  check(e1_sec_code == 32'h00AB_CDEF, "written while E1-B runs");
+
+  // An E1-C start locks them from the moment it is pending
+  cmt_auto_done = 0;
+  e1_shadow(2, 2, 26, -26, 4092);
+  start_channel(2);
+  expect_refusal(REG_E1_SEC_CODE, 32'h1, cause(RF_SEC_CFG), "SEC_CFG code with an E1-C start pending");
+  expect_refusal(REG_E1_SEC_LEN, 4, cause(RF_SEC_CFG), "SEC_CFG length with an E1-C start pending");
+  expect_refusal(REG_E1_SEC_LEN, 40, cause(RF_SEC_CFG), "SEC_CFG pending and too long");
+  wr(REG_E1_JUMP_LIMIT, 3);
+  check(e1_jump_limit == 4'd3, "jump limit written while E1-C starts");
+
+  // A cancelled E1-C start keeps them locked until the disable is done
+  wr(ch_reg(2, CH_CMD), 32'(1) << CH_CMD_CANCEL_BIT);
+  expect_refusal(REG_E1_SEC_CODE, 32'h2, cause(RF_SEC_CFG), "SEC_CFG with the cancel pending");
+  manual_done(2);
+  wait_not_pending(2);
+  wr(REG_E1_SEC_LEN, 24);
+  check(e1_sec_len == 6'd24, "written after the cancel is done");
+  cmt_auto_done = 1;
+
+  // And while the E1-C channel runs, until it is disabled
+  start_channel(2);
+  wait_not_pending(2);
+  check(ch_enabled[2], "E1-C channel running");
+  expect_refusal(REG_E1_SEC_CODE, 32'h3, cause(RF_SEC_CFG), "SEC_CFG code while E1-C runs");
+  expect_refusal(REG_E1_SEC_LEN, 25, cause(RF_SEC_CFG), "SEC_CFG length while E1-C runs");
+  check(e1_sec_code == 32'h00AB_CDEF && e1_sec_len == 6'd24, "refused writes change nothing");
+  rd_check(REG_E1_SEC_CODE, 32'h00AB_CDEF, "E1_SEC_CODE kept");
+  wr(REG_E1_JUMP_LIMIT, 0);
+  check(e1_jump_limit == 4'd0, "jump limit written while E1-C runs");
+  wr(ch_reg(2, CH_CMD), 32'(1) << CH_CMD_DISABLE_BIT);
+  wait_not_pending(2);
+  check(!ch_enabled[2], "E1-C channel stopped");
+  count = cmt_log.size();
+  wr(REG_E1_SEC_CODE, 32'h0000_0005);
+  wr(REG_E1_SEC_LEN, 3);
+  check(e1_sec_code == 32'h5 && e1_sec_len == 6'd3, "written after the disable");
+  check(cmt_log.size() == count, "register writes send no commit");
+endtask
+
+// A hand-off always starts C/A with the job's code, and a seeded start is C/A
+task automatic test_e1_handoff();
+  logic [31:0] value;
+  acq_result_t r;
+  start_req_t  s;
+  trk_cmt_t    last;
+  wait_sweep();
+  ring_setup(RING_ACQ, 32'h0006_0000, 4);
+  wr(REG_JOB_TIMING, 32'h0001_0001);
+  wr(REG_JOB_CODE_POLY, 32'h0204_03A6);
+
+  e1_shadow(2, 2, 26, -26, 4092);
+  submit_job(80, 1, 2);
+  run_jobs(1, 0);
+  r = make_result(issued[0].index, 80, 1, 5);
+  send_result(r);
+  s = '0;
+  s.job = issued[0].index;
+  s.ch = 2;
+  s.start_sc = sc + 64'd8000;
+  send_start(s);
+  tick(40);
+  last = cmt_log[$];
+  check(last.kind == CMT_START && last.ch == 2, "hand-off start sent");
+  check(last.cfg.sig == SIG_CA && last.cfg.code_len == 14'd1023,
+        "hand-off start is C/A with the job's code length");
+  check(last.cfg.tap_off[2] == 10'(26) && last.cfg.tap_off[4] == 10'(-26),
+        "hand-off start takes the shadow's taps");
+  check(ccfg_ch == 2 && !ccfg.use_mem && ccfg.poly_a == 14'h3A6 && ccfg.code_len == 14'd1023,
+        "hand-off code from the job");
+  wait_not_pending(2);
+  check_state_sig(2, 0, "hand-off start");
+  rd_check(ch_reg(2, CH_CODE_CTRL), (32'(2) << 10) | (32'(1) << 9) | (32'(256) << 16),
+           "shadow keeps its E1 setup");
+  send_confirm(issued[0].index, 1);
+  tick(60);
+  rd_check(ring_reg(RING_ACQ, RING_WP), 1, "acquired record written");
+
+  // The C/A channel locks no secondary code and seeds an L5 channel
+  wr(REG_E1_SEC_LEN, 25);
+  check(e1_sec_len == 6'd25, "secondary code written while the hand-off channel runs");
+  wr(ch_reg(4, CH_CODE_CTRL), 32'(1) << 10);
+  bit_sync[2] = 1'b1;
+  wr(REG_SEED_REQ, 32'h0000_0402);
+  check(seed_log.size() == 1 && seed_log[0].l1_ch == 2 && seed_log[0].l5_ch == 4,
+        "seed from the hand-off channel");
+  s = '0;
+  s.ch = 4;
+  s.gen = seed_log[0].l5_gen;
+  s.start_sc = sc + 64'd8000;
+  send_start(s);
+  tick(40);
+  last = cmt_log[$];
+  check(last.kind == CMT_START && last.ch == 4 && last.cfg.sig == SIG_CA,
+        "seeded start is C/A whatever the shadow holds");
+  wait_not_pending(4);
+  check_state_sig(4, 0, "seeded start");
+endtask
+
+// CH_STAT_E1 and the E1 record fields
+task automatic test_e1_status();
+  logic [63:0] pair;
+  logic [63:0] epoch;
+  meas_t       m[3];
+  corr_t       c[2];
+  byte unsigned bytes[64];
+  wait_sweep();
+
+  stat_e1 = '0;
+  stat_e1.jumps = 16'hBEEF;
+  stat_e1.jump_dir = JUMP_LATE;
+  stat_e1.sec_known = 1'b1;
+  stat_e1.bump = 4'hA;
+  stat_e1.sec_chip = 5'h13;
+  rd_check(ch_reg(1, CH_STAT_E1), 32'h13A3_BEEF, "CH_STAT_E1 fields");
+  stat_e1.jumps = 16'hFFFF;
+  stat_e1.jump_dir = JUMP_EARLY;
+  stat_e1.sec_known = 1'b0;
+  stat_e1.bump = 4'hF;
+  stat_e1.sec_chip = 5'h1F;
+  rd_check(ch_reg(5, CH_STAT_E1), 32'h1FF0_FFFF, "CH_STAT_E1 second pattern");
+  stat_e1 = '0;
+  rd_check(ch_reg(0, CH_STAT_E1), 32'h0, "CH_STAT_E1 zero");
+  wr(ch_reg(0, CH_STAT_E1), 32'h1, 2'b10);
+  rd_check(REG_REFUSE, 0, "a write of the status word is no refusal");
+  rd_check(ch_reg(0, CH_STAT_FLAGS), 32'h0064_0000, "status word before CH_STAT_E1 unchanged");
+
+  // Measurement records of an E1-C, an E1-B and a C/A channel
+  ring_setup(RING_MEAS, 32'h0008_0000, 4);
+  wr(REG_TIMEBASE, 32'(1) << TIMEBASE_REARM_BIT);
+  pair = sc / 20 + 100;
+  epoch = pair * 20;
+  wr(REG_MEAS_PERIOD, 200);
+  wr(REG_MEAS_NEXT_LO, pair[31:0]);
+  wr(REG_MEAS_NEXT_HI, pair[63:32]);
+  wr(REG_CTRL, 32'(1) << CTRL_MEAS_EN_BIT);
+  wait_for(meas_arm, 100, "epoch armed");
+  while (sc < epoch + 2) tick(1);
+  for (int k = 0; k < 3; k++) begin
+    m[k] = '0;
+    m[k].ch = CH_W'(k);
+    m[k].gen = GEN_W'(k + 9);
+    m[k].code_chip = CHIP_W'(4091 - k);
+    m[k].code_frac = 32'hC000_0000 + 32'(k);
+    m[k].ms_count = 32'd4000 + 32'(k);
+    m[k].sig = (k == 0) ? SIG_E1C : (k == 1) ? SIG_E1B : SIG_CA;
+    m[k].sec_known = (k == 0);
+    m[k].sec_chip = (k == 0) ? 5'd24 : 5'd0;
+    @(negedge clk);
+    meas = m[k];
+    meas_valid = 1'b1;
+    @(negedge clk);
+    meas_valid = 1'b0;
+  end
+  @(negedge clk);
+  meas_done = 1'b1;
+  @(negedge clk);
+  meas_done = 1'b0;
+  tick(200);
+  rd_check(ring_reg(RING_MEAS, RING_WP), 3, "three measurement records");
+  for (int k = 0; k < 3; k++) begin
+    expect_meas(bytes, m[k], epoch);
+    check_record(32'h0008_0000 + 32'(64 * k), bytes, $sformatf("E1 measurement record %0d", k));
+  end
+  check(bytes[3] == 8'h0B && bytes[18] == 8'h00, "C/A measurement record bytes 3 and 18");
+  expect_meas(bytes, m[0], epoch);
+  check(bytes[3] == 8'h29 && bytes[18] == 8'h98, "E1-C measurement record bytes 3 and 18");
+  wr(REG_CTRL, 0);
+
+  // Correlation records with a move and the quarter index
+  ring_setup(RING_CORR, 32'h0009_0000, 4);
+  wr(ch_reg(1, CH_TAP6), 32'h0001_0300);
+  wr(ch_reg(1, CH_CMD), 32'h1);
+  wait_not_pending(1);
+  for (int k = 0; k < 2; k++) begin
+    c[k] = '0;
+    c[k].dump.ch = 7'd1;
+    c[k].dump.gen = 4'd1;
+    c[k].dump.sig = (k == 0) ? SIG_E1C : SIG_E1B;
+    c[k].dump.quarter = (k == 0) ? 2'd3 : 2'd1;
+    c[k].dump.jump = (k == 0);
+    c[k].dump.jump_dir = (k == 0) ? JUMP_LATE : JUMP_EARLY;
+    c[k].dump.sc = 64'h0000_0002_0000_0000 + 64'(k * 40920);
+    c[k].dump.ms_count = 32'(k + 7);
+    for (int t = 0; t < 7; t++) begin
+      c[k].dump.tap_i[t] = 24'(500 * t - k);
+      c[k].dump.tap_q[t] = 24'(-500 * t + k);
+    end
+    c[k].locked = (k == 1);
+    c[k].cn0 = 16'd3500;
+    @(negedge clk);
+    corr = c[k];
+    corr_valid = 1'b1;
+    @(negedge clk);
+    corr_valid = 1'b0;
+    tick(40);
+  end
+  tick(50);
+  rd_check(ring_reg(RING_CORR, RING_WP), 2, "two correlation records");
+  for (int k = 0; k < 2; k++) begin
+    expect_corr(bytes, c[k]);
+    check_record(32'h0009_0000 + 32'(64 * k), bytes, $sformatf("E1 correlation record %0d", k));
+  end
+  expect_corr(bytes, c[0]);
+  check(bytes[1] == 8'h78 && bytes[3] == 8'h21, "E1-C correlation record bytes 1 and 3");
+  expect_corr(bytes, c[1]);
+  check(bytes[1] == 8'h24 && bytes[3] == 8'h11, "E1-B correlation record bytes 1 and 3");
+endtask
+
+// Built with EN_MPMON = 0: no E1 channel at all
+task automatic test_e1_l1only();
+  wait_sweep();
+  rd_check(REG_BUILD1, 32'h0104_03FF, "BUILD1 without the multipath taps");
+
+  e1_shadow(0, 1, 26, -26, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_TYPE), "SIG_TYPE E1-B commit");
+  start_at_margin(0, 20000);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h4, cause(RF_SIG_TYPE), "SIG_TYPE E1-B start");
+  e1_shadow(0, 2, 26, -26, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h4, cause(RF_SIG_TYPE), "SIG_TYPE E1-C start");
+  e1_shadow(0, 2, 128, -128, 4092);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_TYPE) | cause(RF_SPACING),
+                 "SIG_TYPE and SPACING with the reset taps");
+  e1_shadow(0, 1, 26, -26, 1023);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_TYPE) | cause(RF_CODE_LEN),
+                 "SIG_TYPE and CODE_LEN");
+  e1_shadow(0, 3, 26, -26, 1023);
+  expect_refusal(ch_reg(0, CH_CMD), 32'h1, cause(RF_SIG_TYPE), "SIG_TYPE type 3");
+
+  // The same taps on C/A are fine
+  e1_shadow(0, 0, 26, -26, 1023);
+  start_channel(0);
+  check(cmt_log[$].kind == CMT_START && cmt_log[$].cfg.sig == SIG_CA, "C/A start");
+  wait_not_pending(0);
+  check_state_sig(0, 0, "C/A start");
+
+  // The E1 registers are there, and nothing locks them
+  rd_check(REG_E1_JUMP_LIMIT, 6, "E1_JUMP_LIMIT reset");
+  wr(REG_E1_SEC_CODE, 32'h0000_FFFF);
+  wr(REG_E1_SEC_LEN, 16);
+  check(e1_sec_code == 32'h0000_FFFF && e1_sec_len == 6'd16, "E1 globals written");
 endtask

@@ -4,11 +4,16 @@
 import argparse
 import json
 import math
+import pathlib
 import random
+import sys
 
 import numpy as np
 
 import trk_model as tm
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import gnl_signal as sig  # noqa: E402
 
 M32 = (1 << 32) - 1
 L1_FS = 4.092e6
@@ -51,15 +56,21 @@ class Band:
 
     def make_signal(self, n_samples, sources, noise, seed):
         """sources: list of (code bits, code phase chips at sample 0, chips per sample,
-        carrier cycles per sample, amplitude)."""
+        carrier cycles per sample, amplitude, E1 settings or None)."""
         rng = np.random.default_rng(seed)
         sub = 10 if self.band == 0 else 2
         k = np.arange(n_samples * sub) / sub
         x = np.zeros(n_samples * sub, dtype=complex)
-        for code, tau0, rate, fd, amp in sources:
+        for code, tau0, rate, fd, amp, e1 in sources:
             code = np.asarray(code)
-            chip = np.floor(tau0 + k * rate).astype(np.int64) % len(code)
-            val = 1 - 2 * code[chip]
+            if e1:
+                # CBOC averaged over each input interval, as the front end and decimator see it
+                start = tau0 + k * rate
+                val = sig.e1_interval_mean(code, start, start + rate / sub, e1["sig"], e1.get("symbols"),
+                                           e1.get("secondary"))
+            else:
+                chip = np.floor(tau0 + k * rate).astype(np.int64) % len(code)
+                val = 1 - 2 * code[chip]
             x += amp * val * np.exp(2j * np.pi * fd * k)
         x = x.reshape(n_samples, sub).mean(axis=1)
         if noise > 0:
@@ -115,13 +126,13 @@ class Scenario:
 
 
 def cmt_fields(kind, ch, gen, offsets, code_len, carr_rate=0, code_rate=0, carr_phase=0,
-               code_frac=0, start_sc=0):
+               code_frac=0, start_sc=0, sig_type=0):
     return [kind, ch, gen] + tap_word(offsets) + [code_len, 0, 0, carr_rate, code_rate,
-                                                  carr_phase, code_frac, start_sc]
+                                                  carr_phase, code_frac, start_sc, sig_type]
 
 
-def cfg_dict(offsets, code_len):
-    return {"tap_off": tap_word(offsets), "code_len": code_len}
+def cfg_dict(offsets, code_len, sig_type=0):
+    return {"tap_off": tap_word(offsets), "code_len": code_len, "sig": sig_type}
 
 
 def nco_dict(carr_rate, code_rate, carr_phase, code_frac):
@@ -130,6 +141,9 @@ def nco_dict(carr_rate, code_rate, carr_phase, code_frac):
 
 
 DEFAULT_TAPS = [-128, -64, -26, 0, 26, 64, 128]
+
+# E1 taps: monitor, very early, early, prompt, late, very late, monitor
+E1_TAPS = [192, 128, 26, 0, -26, -128, -192]
 
 
 def run(args):
@@ -154,27 +168,44 @@ def run(args):
 
     # Channel setup
     sources = {0: [], 1: []}
+    sig_rng = np.random.default_rng(args.seed + 100)
     for c in range(n_l1):
         prn = 1 + c % 10
+        kind = args.e1.get(c, tm.SIG_CA)
         code = ca_code(prn)[:code_len_l1]
         dopp = args.doppler if c == 0 else rng.uniform(-3000, 3000)
         fd = dopp / L1_FS
         r = l1_rate * (1 + dopp / 1575.42e6)
         tau0 = rng.uniform(0, code_len_l1) if args.random_phase else 0.3
+        e1 = None
+        if kind != tm.SIG_CA:
+            # A random 4,092-chip code whose chip 0 comes within a few pairs of the start
+            code = [int(b) for b in sig.e1_code(sig_rng)]
+            dopp = args.e1_doppler(c)
+            fd = dopp / L1_FS
+            r = args.e1_rate(c) or l1_rate * (1 + dopp / 1575.42e6)
+            tau0 = sig.E1_CHIPS - args.e1_lead(c)
+            e1 = dict(sig=kind, symbols=sig_rng.choice([-1.0, 1.0], 8), secondary=sig.secondary_chips())
+        if c in args.align_pair:
+            tau0 = (0.37 - 2 * args.align_pair[c] * r) % len(code)
         amp = args.amp
         if getattr(args, "same_signal", False) and c > 0:
             first = chan_list[0]
             code, tau0, r, fd = first["code"], first["tau0"], first["rate"], first["fd"]
-        sources[0].append((code, tau0, r, fd, amp if c < args.signals else 0.0))
-        chan_list.append(dict(ch=c, band=0, code=code, tau0=tau0, rate=r, fd=fd))
+        sources[0].append((code, tau0, r, fd, amp if c < args.signals else 0.0, e1))
+        chan_list.append(dict(ch=c, band=0, code=code, tau0=tau0, rate=r, fd=fd, signal=c < args.signals,
+                              sig=kind))
     for c in range(n_l5):
         code = [rng.randint(0, 1) for _ in range(args.l5_code_len)]
         dopp = rng.uniform(-3000, 3000)
         fd = dopp / L5_FS
         r = l5_rate * (1 + dopp / 1176.45e6)
         tau0 = rng.uniform(0, args.l5_code_len)
-        sources[1].append((code, tau0, r, fd, args.amp if c < args.signals else 0.0))
-        chan_list.append(dict(ch=n_l1 + c, band=1, code=code, tau0=tau0, rate=r, fd=fd))
+        if n_l1 + c in args.align_pair:
+            tau0 = (0.37 - 2 * args.align_pair[n_l1 + c] * r) % len(code)
+        sources[1].append((code, tau0, r, fd, args.amp if c < args.signals else 0.0, None))
+        chan_list.append(dict(ch=n_l1 + c, band=1, code=code, tau0=tau0, rate=r, fd=fd, signal=c < args.signals,
+                              sig=tm.SIG_CA))
 
     bands[0].make_signal(2 * n_l1_pairs, sources[0], args.noise, args.seed)
     if n_l5:
@@ -184,7 +215,9 @@ def run(args):
     for info in chan_list:
         ch = info["ch"]
         sc.codes[ch] = info["code"]
-        models[ch] = tm.Channel(ch, info["band"], info["code"], en_mpmon=not args.no_mpmon)
+        models[ch] = tm.Channel(ch, info["band"], info["code"], en_mpmon=not args.no_mpmon, sec_len=args.sec_len)
+    if args.sec_len:
+        sc.add(5, "SECLEN", [args.sec_len])
 
     # Pair arrival times, with jitter that keeps each band in order
     base = 200
@@ -212,7 +245,10 @@ def run(args):
     # Host and loop traffic, (cycle, callable on the models, stimulus)
     traffic = []
 
-    def start(info, start_pair, gen=1, offsets=DEFAULT_TAPS, code_phase_err=0.0, rate_err=0.0):
+    def start(info, start_pair, gen=1, offsets=None, code_phase_err=0.0, rate_err=0.0):
+        kind = info["sig"]
+        if offsets is None:
+            offsets = E1_TAPS if kind != tm.SIG_CA else DEFAULT_TAPS
         band = info["band"]
         sp = 20 if band == 0 else 4
         start_sc = start_pair * sp
@@ -226,8 +262,8 @@ def run(args):
         carr_rate = carr_word(info["fd"])
         fields = cmt_fields(tm.CMT_START, info["ch"], gen, offsets, len(info["code"]),
                             carr_rate, code_rate, carr_phase, rate_word(frac) if chip == 0 else 0,
-                            start_sc)
-        return fields, dict(cfg=cfg_dict(offsets, len(info["code"])),
+                            start_sc, kind)
+        return fields, dict(cfg=cfg_dict(offsets, len(info["code"]), kind),
                             nco=nco_dict(carr_rate, code_rate, carr_phase,
                                          rate_word(frac) if chip == 0 else 0), start_sc=start_sc)
 
@@ -260,7 +296,7 @@ def run(args):
         # commits are taken one at a time, so stagger the start pairs behind them
         earliest = 300 + 30 * (ch + 1)
         sp0 = first_epoch_pair(info, max(4, -(-(earliest - base) // period[info["band"]])))
-        fields, params = start(info, sp0, offsets=args.taps_for(info["ch"]),
+        fields, params = start(info, sp0, offsets=args.taps_for(info["ch"], info["sig"]),
                                code_phase_err=args.phase_offset(info["ch"]))
         host(20 + 30 * ch, "CMT", fields,
              lambda m=models[ch], p=params: m.commit(tm.CMT_START, 1, p["cfg"], p["nco"], p["start_sc"]))
@@ -275,10 +311,10 @@ def run(args):
         rc = pair_cycle(0, started[0][1] + reset[0]) + 30
         reset_window = (rc, rc + reset[1])
         sc.add(rc, "RESET", [reset[1]])
-        for info, _, _ in started:
+        for info, _, _ in (started if getattr(args, "reset_restarts", True) else []):
             ch = info["ch"]
             sp1 = first_epoch_pair(info, (rc - base) // period[info["band"]] + 8)
-            fields, params = start(info, sp1, gen=5, offsets=args.taps_for(ch))
+            fields, params = start(info, sp1, gen=5, offsets=args.taps_for(ch, info["sig"]))
             host(rc + reset[1], "CMT", fields,
                  lambda m=models[ch], p=params: m.commit(tm.CMT_START, 5, p["cfg"], p["nco"], p["start_sc"]))
 
@@ -302,6 +338,14 @@ def run(args):
         sc.add(arm_cycle, "MEAS", [1, epoch])
     sc.expect["measdone"] = len(epochs)
     sc.expect["abandoned"] = [int((0, e // 20) in refused or (1, e // 4) in refused) for e in epochs]
+    # Dump port held off for a stretch. The FIFO keeps one dump per channel of the build, and a dropped
+    # full dump is no longer owed an update, so the drop is taken into the model as it happens.
+    stall = getattr(args, "stall", None)
+    dropped = set()
+    held = 0
+    if stall:
+        sc.add(stall[0], "READY", [1])
+        sc.add(stall[1], "READY", [0])
     reset_done = False
     for cyc, _, ev in events:
         if reset_window and not reset_done and cyc >= reset_window[0]:
@@ -323,32 +367,26 @@ def run(args):
                 continue
             for m in models.values():
                 if m.band == band:
+                    count = len(m.dumps)
                     m.service(pair, psc, psc if psc in epochs else None)
+                    if stall and len(m.dumps) > count and stall[0] + 2 <= cyc and cyc + 20 < stall[1]:
+                        held += 1
+                        if held > args.dump_depth:
+                            dropped.add((m.ch, count))
+                            if not m.dumps[-1]["partial"]:
+                                m.owed = max(0, m.owed - 1)
         else:
             _, kind, fields, apply = ev
             sc.add(cyc, kind, fields)
             result = apply()
             if kind == "UPD" and result == "late":
                 sc.expect["late"] += 1
+            if kind == "UPD":
+                sc.expect.setdefault("upd_results", []).append([fields[0], result])
 
-    # Dump port held off for a stretch: the FIFO keeps one dump per channel of the build
-    stall = getattr(args, "stall", None)
-    dropped = set()
     if stall:
-        arrival_of = {(b, n): cyc for cyc, b, n in arrivals}
-        a, b = stall
-        sc.add(a, "READY", [1])
-        sc.add(b, "READY", [0])
-        pushed = []
-        for ch, m in models.items():
-            for k, d in enumerate(m.dumps):
-                n = (d["sc"] - 1) // (20 if m.band == 0 else 4)
-                cyc = arrival_of[(m.band, n)]
-                if a + 2 <= cyc and cyc + 20 < b:
-                    pushed.append((cyc, ch, k))
-        pushed.sort()
-        dropped = {(ch, k) for _, ch, k in pushed[args.dump_depth:]}
         sc.expect["drop"] = len(dropped)
+        sc.expect["dropped"] = sorted(dropped)
 
     end = max(a[0] for a in arrivals) + 400
     sc.write(end)
@@ -359,11 +397,13 @@ def run(args):
         expected["done"][ch] = len(m.done)
         expected["done_gen"][ch] = list(m.done)
     expected["epochs"] = {ch: m.epochs for ch, m in models.items()}
+    expected["quarters"] = {ch: {f"{q} {kind}": n for (q, kind), n in m.quarters.items()} for ch, m in models.items()}
     if getattr(args, "same_signal", False):
         expected["el_float"] = float_discriminator(bands[0], started, models)
     expected["expect"] = sc.expect
     expected["skip_band"] = getattr(args, "skip_band", None)
-    expected["channels"] = {info["ch"]: {"rate": info["rate"], "tau0": info["tau0"]} for info in chan_list}
+    expected["channels"] = {info["ch"]: {"rate": info["rate"], "tau0": info["tau0"], "sig": info["sig"]}
+                            for info in chan_list}
     expected["args"] = {k: v for k, v in vars(args).items() if isinstance(v, (int, float, str, type(None)))}
     with open("expected.json", "w") as f:
         json.dump(expected, f)

@@ -7,7 +7,7 @@ module tb_trk;
   parameter bit EN_L5 = 1'b1;
   parameter bit EN_MPMON = 1'b1;
   localparam int unsigned NUM_CH = NUM_L1_CH + (EN_L5 ? NUM_L5_CH : 0);
-  localparam int unsigned MAX_CODE = 1023;
+  localparam int unsigned MAX_CODE = 4092;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,6 +44,7 @@ module tb_trk;
   logic                      late_upd;
   logic                      dump_drop;
   logic      [   NUM_CH-1:0] ch_enabled;
+  logic      [SEC_LEN_W-1:0] sec_len;
 
   gnl_trk #(
       .NUM_L1_CH(NUM_L1_CH),
@@ -83,7 +84,8 @@ module tb_trk;
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
-      .o_ch_enabled    (ch_enabled)
+      .o_ch_enabled    (ch_enabled),
+      .i_sec_len       (sec_len)
   );
 
   // Chip service model, CHIP_LAT cycles from request to chips
@@ -158,6 +160,7 @@ module tb_trk;
     )) begin
       event_t e;
       int count;
+      for (int k = 0; k < 24; k++) e.f[k] = 0;
       n = $fscanf(fd, "%d %s %d", e.cycle, kind, count);
       if (n != 3) break;
       e.kind = kind;
@@ -195,6 +198,7 @@ module tb_trk;
         c.nco.carr_phase = PHASE_W'(e.f[15]);
         c.nco.code_frac = PHASE_W'(e.f[16]);
         c.start_sc = e.f[17];
+        c.cfg.sig = sig_type_e'(e.f[18][1:0]);
         cmt_queue.push_back(c);
       end
       "UPD": begin
@@ -203,6 +207,10 @@ module tb_trk;
         u.gen = GEN_W'(e.f[1]);
         u.carr_rate = RATE_W'(e.f[2]);
         u.code_rate = RATE_W'(e.f[3]);
+        u.jump = e.f[4][0];
+        u.jump_dir = jump_dir_e'(e.f[5][0]);
+        u.sec_known = e.f[6][0];
+        u.sec_offset = SEC_W'(e.f[7]);
         upd_queue.push_back(u);
       end
       "MEAS": begin
@@ -210,6 +218,7 @@ module tb_trk;
         meas_sc  <= e.f[1];
       end
       "READY": dump_ready_mode = int'(e.f[0]);
+      "SECLEN": sec_len <= SEC_LEN_W'(e.f[0]);
       "RESET": reset_left = int'(e.f[0]);
       "END":   end_cycle = e.cycle;
       default: $fatal(1, "unknown stimulus %s", e.kind);
@@ -229,6 +238,7 @@ module tb_trk;
     upd = '0;
     meas_arm = 1'b0;
     meas_sc = '0;
+    sec_len = '0;
     dump_ready = 1'b1;
     lat_valid = '0;
     lat_chips = '0;
@@ -301,12 +311,13 @@ module tb_trk;
           tap_q = dump.tap_q[t];
           $fwrite(out_fd, " %0d %0d", tap_i, tap_q);
         end
-        $fwrite(out_fd, "\n");
+        $fwrite(out_fd, " %0d %0d %0d %0d %0d\n", dump.sig, dump.quarter, dump.jump, dump.jump_dir,
+                dump.sec_count);
       end
       if (meas_valid) begin
-        $fwrite(out_fd, "MEAS %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", meas.ch, meas.gen,
-                meas.band, meas.code_chip, meas.code_frac, meas.carr_phase, meas.carr_cycles,
-                meas.carr_rate, meas.code_rate, meas.ms_count);
+        $fwrite(out_fd, "MEAS %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", meas.ch,
+                meas.gen, meas.band, meas.code_chip, meas.code_frac, meas.carr_phase, meas.carr_cycles,
+                meas.carr_rate, meas.code_rate, meas.ms_count, meas.sig, meas.sec_known, meas.sec_chip);
       end
       if (meas_done) $fwrite(out_fd, "MEASDONE %0d %0d\n", cycle, meas_abandon);
       if (cmt_done_valid) $fwrite(out_fd, "DONE %0d %0d %0d\n", cmt_done_ch, cycle, cmt_done_gen);

@@ -7,6 +7,10 @@ TAP_MIN = -(1 << 23)
 HALF_SC = {0: 10, 1: 2}
 
 CMT_CFG, CMT_NCO, CMT_START, CMT_DISABLE = 0, 1, 2, 3
+SIG_CA, SIG_E1B, SIG_E1C = 0, 1, 2
+JUMP_EARLY, JUMP_LATE = 0, 1
+JUMP_RATE = 524801
+E1_DUMP_CHIPS = 1023
 
 
 def table_value(k):
@@ -51,11 +55,12 @@ def sat(v):
 class Channel:
     """Active state of one channel, as held in the state RAM."""
 
-    def __init__(self, ch, band, code, en_mpmon=True):
+    def __init__(self, ch, band, code, en_mpmon=True, sec_len=0):
         self.ch = ch
         self.band = band
         self.code = code
         self.en_mpmon = en_mpmon
+        self.sec_len = sec_len
         self.enabled = False
         self.gen = 0
         self.pending_cmt = None
@@ -65,6 +70,7 @@ class Channel:
         self.meas = []
         self.done = []
         self.epochs = {"split": 0, "boundary": 0}
+        self.quarters = {}
         self.owed = 0
 
     def reset(self):
@@ -88,13 +94,25 @@ class Channel:
         self.done.append(gen)
         return "done"
 
-    def update(self, gen, carr_rate, code_rate):
+    def update(self, gen, carr_rate, code_rate, jump=0, jump_dir=0, sec_known=0, sec_offset=0):
         if not self.enabled or gen != self.gen:
             return "dropped"
-        self.pending_upd = dict(gen=gen, carr_rate=carr_rate, code_rate=code_rate)
+        self.pending_upd = dict(gen=gen, carr_rate=carr_rate, code_rate=code_rate, jump=jump, jump_dir=jump_dir,
+                                sec_known=sec_known, sec_offset=sec_offset)
         late = self.owed >= 2
         self.owed = max(0, self.owed - 1)
         return "late" if late else "stored"
+
+    def e1(self):
+        return self.band == 0 and self.en_mpmon and self.cfg.get("sig", SIG_CA) in (SIG_E1B, SIG_E1C)
+
+    def sig(self):
+        return self.cfg.get("sig", SIG_CA) if self.e1() else SIG_CA
+
+    def moved_rate(self, rate, move, direction):
+        if not move:
+            return rate
+        return (rate + (JUMP_RATE if direction == JUMP_EARLY else -JUMP_RATE)) & M32
 
     def _start(self, cmt):
         nco = cmt["nco"]
@@ -117,6 +135,12 @@ class Channel:
         self.pointer = 0
         self.pending_upd = None
         self.owed = 0
+        self.quarter = 0
+        self.sec_count = 0
+        self.move = 0
+        self.move_dir = JUMP_EARLY
+        self.sec_known = 0
+        self.sec_offset = 0
 
     def service(self, pair, sc, meas_sc=None):
         """One pair of this channel's band. pair = ((i_s, i_m, q_s, q_m, blank) x 2)."""
@@ -154,15 +178,22 @@ class Channel:
         else:
             carr_new, code_new = self.carr_rate, self.code_rate
         cfg_new = cmt["cfg"] if cfg_cmt else self.cfg
+        move_new = int(bool(upd_ok and upd.get("jump", 0)))
+        move_dir_new = upd.get("jump_dir", JUMP_EARLY) if move_new else JUMP_EARLY
 
+        # Moved rates step the phase, the applied rates give the weights
         L = self.cfg["code_len"]
-        f0, r, rn = self.code_frac, self.code_rate, code_new
+        e1 = self.e1()
+        bound = E1_DUMP_CHIPS * (self.quarter + 1) if e1 and self.quarter < 3 else L
+        f0 = self.code_frac
+        r = self.moved_rate(self.code_rate, self.move, self.move_dir)
+        rn = self.moved_rate(code_new, move_new, move_dir_new)
         f1 = f0 + r
         f2 = f0 + 2 * r
         f2n = f0 + r + rn
         c = self.code_chip
-        split = (f1 >> 32) == 1 and c == L - 1
-        boundary = (not split) and ((c == L - 1 and (f2 >> 32) != 0) or (c == L - 2 and (f2 >> 32) == 2))
+        split = (f1 >> 32) == 1 and c == bound - 1
+        boundary = (not split) and ((c == bound - 1 and (f2 >> 32) != 0) or (c == bound - 2 and (f2 >> 32) == 2))
         epoch = split or boundary
         adv = (f2n >> 32) if split else (f2 >> 32)
         fetch = min(2, self.debt + adv)
@@ -184,7 +215,7 @@ class Channel:
             ext[first + j] = chips[j]
             ext_v[first + j] = 1
 
-        rates = [reciprocal(r), reciprocal(rn if split else r)]
+        rates = [reciprocal(self.code_rate), reciprocal(code_new if split else self.code_rate)]
         levels = []
         for s in range(2):
             i_s, i_m, q_s, q_m, blank = pair[s]
@@ -206,15 +237,26 @@ class Channel:
             v1 = (g1 >> 24) + off
             iv0 = v0 >> 8
             iv1 = v1 >> 8
-            spec = [
-                (u0 + 1, iv0 != u0, ((v0 & 0xFF) << 24) | (f1 & 0xFFFFFF)),
-                (iv0 + 1, iv1 != iv0, ((v1 & 0xFF) << 24) | (g1 & 0xFFFFFF)),
-            ]
+            if e1:
+                spec = [self._boc_tap(f0, f1, off), self._boc_tap(f1, g1, off)]
+            else:
+                spec = [
+                    (u0 + 1, iv0 != u0, ((v0 & 0xFF) << 24) | (f1 & 0xFFFFFF)),
+                    (iv0 + 1, iv1 != iv0, ((v1 & 0xFF) << 24) | (g1 & 0xFFFFFF)),
+                ]
             for s in range(2):
-                idx, edge, over = spec[s]
+                if e1:
+                    idx, edge, over, flip, second = spec[s]
+                else:
+                    idx, edge, over = spec[s]
+                    flip, second = 0, 1
                 m = weight(over, rates[s][0], rates[s][1]) if edge else 0
-                a, b = ext[idx], ext[idx + 1]
-                usable = ext_v[idx] and (m == 0 or ext_v[idx + 1])
+                a = ext[idx] ^ flip
+                if second:
+                    b, b_valid = ext[idx + 1], ext_v[idx + 1]
+                else:
+                    b, b_valid = ext[idx] ^ 1, ext_v[idx]
+                usable = ext_v[idx] and (m == 0 or b_valid)
                 h = 16 if (m == 0 or a == b) else 16 - m
                 if not usable:
                     h = 0
@@ -230,7 +272,9 @@ class Channel:
                 self.tap_i[t], self.tap_q[t] = di, dq
             else:
                 if dump is None:
-                    dump = dict(ch=self.ch, gen=self.gen, band=self.band, partial=self.partial,
+                    dump = dict(ch=self.ch, gen=self.gen, band=self.band, partial=self.partial, sig=self.sig(),
+                                quarter=self.quarter, jump=self.move, jump_dir=self.move_dir if self.move else 0,
+                                sec_count=self.sec_count,
                                 sc=sc + (HALF_SC[self.band] if split else 2 * HALF_SC[self.band]),
                                 ms_count=self.ms_count,
                                 carr_phase=(th1 if split else (th0 + 2 * cr) & M32),
@@ -252,20 +296,50 @@ class Channel:
         if epoch:
             if not self.partial:
                 self.owed = min(3, self.owed + 1)
-            self.epochs["split" if split else "boundary"] += 1
+            kind = "split" if split else "boundary"
+            self.epochs[kind] += 1
+            self.quarters[(self.quarter, kind)] = self.quarters.get((self.quarter, kind), 0) + 1
             self.dumps.append(dump)
             self.carr_rate, self.code_rate = carr_new, code_new
+            self.move, self.move_dir = move_new, move_dir_new
+            if upd_ok:
+                self.sec_known, self.sec_offset = upd.get("sec_known", 0), upd.get("sec_offset", 0)
+            if e1 and self.quarter == 3 and self.sig() == SIG_E1C:
+                step = self.sec_count + 1
+                self.sec_count = 0 if step >= self.sec_len else step
+            self.quarter = self.quarter + 1 if e1 and self.quarter < 3 else 0
             if cfg_cmt or nco_cmt:
                 self.gen = cmt["gen"]
                 self.pending_cmt = None
                 self.done.append(cmt["gen"])
+                # The updates still owed carry the old generation and are never stored
+                self.owed = 0
             self.cfg = dict(cfg_new)
             self.ms_count = (self.ms_count + 1) & M32
             self.partial = 0
             self.pending_upd = None
 
+    @staticmethod
+    def _boc_tap(start, end, off):
+        """Half-chip index, edge, overlap, first-bit flip and which chip gives the second bit."""
+        p_start = (start >> 24) + off
+        p_end = (end >> 24) + off
+        half = (p_start >> 7) & 1
+        edge = (p_end >> 7) != (p_start >> 7)
+        over = ((p_end & 0x7F) << 24) | (end & 0xFFFFFF)
+        return (p_start >> 8) + 1, edge, over, half, half
+
     def _meas(self):
+        known = self.enabled and self.sig() == SIG_E1C and self.sec_known
+        chip = 0
+        if known:
+            chip = self.sec_count + self.sec_offset
+            if chip >= self.sec_len:
+                chip -= self.sec_len
+            chip &= 31
         self.meas.append(dict(ch=self.ch, gen=self.gen, band=self.band, code_chip=self.code_chip,
                               code_frac=self.code_frac, carr_phase=self.carr_phase,
                               carr_cycles=self.carr_cycles, carr_rate=self.carr_rate,
-                              code_rate=self.code_rate, ms_count=self.ms_count))
+                              code_rate=self.moved_rate(self.code_rate, self.move, self.move_dir),
+                              ms_count=self.ms_count, sig=self.sig(), sec_known=int(bool(known)),
+                              sec_chip=chip))
