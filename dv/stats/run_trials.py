@@ -54,7 +54,8 @@ def filelist_sources(path):
 def cached_harness(top, filelist):
     """Builds a harness once per source state, shared by the tests that need it."""
     filelist = (ROOT / filelist).resolve()
-    digest = hashlib.sha1(" ".join(run_tests.VERILATOR + [top]).encode())
+    build = run_tests.verilator_cmd("lto")
+    digest = hashlib.sha1(" ".join(build + [top]).encode())
     for source in filelist_sources(filelist):
         digest.update(str(source).encode())
         digest.update(source.read_bytes())
@@ -66,12 +67,18 @@ def cached_harness(top, filelist):
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not sim.exists():
             work.mkdir(exist_ok=True)
-            cmd = run_tests.VERILATOR + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim",
-                                         "-F", str(filelist)]
+            cmd = build + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim", "-F", str(filelist)]
             with open(work / "build.log", "w") as log:
                 if subprocess.run(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
                     sys.exit(f"harness build failed, see {work / 'build.log'}")
     return sim
+
+
+def acq_harness():
+    """The acquisition harness that the test runner built for this test, else one built here."""
+    if os.environ.get("HARNESS_SIM"):
+        return pathlib.Path(os.environ["HARNESS_SIM"])
+    return cached_harness("tb_stats_acq", "dv/stats/tb_stats_acq.f")
 
 
 def run_sim(sim, args, log):
@@ -294,7 +301,7 @@ def main():
         fe_sim = cached_harness("tb_stats_fe", "dv/stats/tb_stats_fe.f")
         first = 0
     plusargs = shlex.split(args.fe_plusargs)
-    acq_sim = cached_harness("tb_stats_acq", "dv/stats/tb_stats_acq.f")
+    acq_sim = acq_harness()
     with concurrent.futures.ProcessPoolExecutor(max_workers=workers()) as pool:
         futures = [pool.submit(fe_trial, fe_sim, args.kind, t["seed"], t["trial"], t["cn0"], plusargs,
                                t["present"]) for t in truths[first:]]

@@ -39,6 +39,64 @@ def compare(label, seen_sc, seen, expected, problems):
     return len(sc)
 
 
+def check_recovery(config, start, codes, fe, imit_trace, expected):
+    """DC escape: recovery after each listed event, and no escape where the pulses run alone."""
+    problems = []
+    recovery = config["recovery"]
+    last = min(start + recovery["file_samples"], int(fe[-1, 0]) + 1)
+    bands = ("l1", "l5") if config["en_l5"] else ("l1",)
+    for index, band in enumerate(bands):
+        imit = config["imit"][index]
+        rows = imit_trace.get(band)
+        if rows is None:
+            problems.append(f"{band.upper()}: no blank decisions traced for the recovery check")
+            continue
+        last_band = min(last, int(rows[-1, 0]) + 1)
+        out = np.zeros((last_band, 2), dtype=np.int64)
+        inside = fe[:, 0] < last_band
+        out[fe[inside, 0]] = fe[inside, 1 + 2 * index:3 + 2 * index]
+        blank = np.zeros(last_band, dtype=np.int64)
+        inside = rows[:, 0] < last_band
+        blank[rows[inside, 0]] = rows[inside, 3]
+        escape = expected[f"{band}_escape"]
+        schedule = recovery["pulses"][index]
+        n = np.arange(last_band) - start
+        pulse = ((n >= schedule["first"]) & (n % schedule["period"] < schedule["length"]))
+        if not escape[start:last_band].any():
+            problems.append(f"{band.upper()}: the escape never started")
+        for first, stop in recovery["no_escape"][index]:
+            flags = escape[start + first:start + stop]
+            if flags.any():
+                problems.append(f"{band.upper()}: escape at SC {start + first + int(np.argmax(flags))} "
+                                f"under pulses alone")
+        events = recovery["events"][index]
+        for number, at in enumerate(events):
+            begin = start + at
+            stop = start + events[number + 1] if number + 1 < len(events) else last_band
+            error, noise, recovered, settled, distance = path.dc_recovery(
+                codes[:, 2 * index:2 * index + 2], out, blank, escape, pulse, begin, stop,
+                imit["blank_thresh"], imit["blank_holdoff"])
+            where = f"{band.upper()} from SC {begin}"
+            try:
+                bound = path.event_bound(pulse, begin, (schedule["length"], schedule["period"], distance),
+                                         config["dc_shift"][index], config["win_log2"][index],
+                                         config["blank_limit"][index], imit["blank_thresh"],
+                                         imit["blank_holdoff"], error, noise)
+            except ValueError as reason:
+                bound = None
+                problems.append(f"{where}: {reason}")
+            print(f"{where}: error {error:.0f} LSB, noise {noise:.0f} LSB, pulses {distance:.0f} LSB from the mean, "
+                  f"recovered after {recovered} samples against a bound of {bound}, settled to half a step after "
+                  f"{settled}")
+            if recovered is None or settled is None:
+                problems.append(f"{where}: no recovery before SC {stop} (recovered {recovered}, settled {settled})")
+            elif bound is not None and recovered > bound:
+                problems.append(f"{where}: recovered after {recovered} samples, bound {bound}")
+            if bound is not None and stop - begin < 2 * bound:
+                problems.append(f"{where}: the stretch of {stop - begin} samples is too short for a bound of {bound}")
+    return problems
+
+
 def main():
     problems = []
     config = json.loads(pathlib.Path("path_config.json").read_text())
@@ -77,7 +135,9 @@ def main():
         codes[:, 2:4] = 0
     rq = {name: dict(freeze=v["freeze"], manual=v["manual"]) for name, v in config["rq"].items()}
     imit = [cfg if cfg else path.IMIT_OFF for cfg in config["imit"]]
-    expected = path.SamplePath(dc_shift=config["dc_shift"], imit=imit, rq=rq, en_l5=en_l5).run(codes)
+    expected = path.SamplePath(dc_shift=config["dc_shift"], imit=imit, rq=rq, en_l5=en_l5,
+                               win_log2=config.get("win_log2", [0, 0]),
+                               blank_limit=config.get("blank_limit", [0, 0])).run(codes)
     span = len(codes)
 
     # Front end
@@ -93,6 +153,7 @@ def main():
 
     # Interference mitigation
     imit_rows = {}
+    imit_trace = {}
     for band in ("l1", "l5") if en_l5 else ("l1",):
         rows = read_table(f"trace_imit_{band}.txt", 4)
         imit_rows[band] = 0 if rows is None else len(rows)
@@ -100,6 +161,7 @@ def main():
             problems.append(f"no gnl_imit {band.upper()} output traced")
             continue
         compare(f"gnl_imit {band.upper()} output", rows[:, 0], rows[:, 1:4], expected[f"{band}_imit"], problems)
+        imit_trace[band] = rows
 
     # Decimator pairs
     pair_counts = {}
@@ -148,6 +210,9 @@ def main():
                 if len(bad) > SHOWN:
                     problems.append(f"{len(bad)} snapshot words differ in all")
         problems += model.check_snapshot(writes)
+
+    if "recovery" in config:
+        problems += check_recovery(config, start, codes, fe, imit_trace, expected)
 
     for line in problems:
         print("MISMATCH", line)

@@ -25,6 +25,8 @@ SEED_TOLERANCE = 0.02
 # A seeded start must land inside the DLL's pull-in, half the early-late spacing
 START_LIMIT = 0.5
 
+L5_PAIR_SC = 4
+
 # Dumps this close to the end of the trace may not have been taken yet
 END_MARGIN = 400
 
@@ -91,9 +93,9 @@ def run_channel(loop, channel, start, pairs, last, after_dump=None):
             if after_dump:
                 after_dump(loop)
             if result["upd"] is not None:
-                _, gen, carr_rate, code_rate = result["upd"]
-                updates.append(dict(ch=ch, gen=gen, carr_rate=carr_rate, code_rate=code_rate))
-                model.update(gen, carr_rate, code_rate)
+                update = track.loop_update(ch, result["upd"])
+                updates.append(update)
+                model.update(update["gen"], update["carr_rate"], update["code_rate"])
     return dict(dumps=model.dumps, updates=updates, corr=corr)
 
 
@@ -220,11 +222,15 @@ def main():
         want5 = run_channel(loop, l5, start5, pairs[1], last[1])
 
         # Code error of the start against the signal, and against ten times
-        # the L1 replica's error at the dump the seed used
+        # the L1 replica's error at the dump the seed used. The channel starts
+        # on the first L5 pair at or after start_sc, so the error is taken there.
         dump1 = want1["dumps"][match["index"]]
         replica1 = dump1["code_frac"] / 2 ** 32
         error1 = wrap(replica1 - float(track.code_position(l1, dump1["sc"] - file_sc)), 1023)
-        error5 = wrap(c["code_frac"] / 2 ** 32 - float(track.code_position(l5, c["start_sc"] - file_sc)), 10230)
+        pair_sc = -(-c["start_sc"] // L5_PAIR_SC) * L5_PAIR_SC
+        error5 = wrap(c["code_frac"] / 2 ** 32 - float(track.code_position(l5, pair_sc - file_sc)), 10230)
+        if c["start_sc"] % L5_PAIR_SC:
+            problems.append(f"seeded start SC {c['start_sc']} is not on an L5 pair")
         if abs(error5 - 10 * error1) > SEED_TOLERANCE or abs(error5) > START_LIMIT:
             problems.append(f"seeded start {error5:+.4f} L5 chip off the signal, the L1 replica was {error1:+.5f} L1 "
                             f"chip off, limits {SEED_TOLERANCE} from ten times that and {START_LIMIT} in all")
@@ -238,7 +244,8 @@ def main():
             if period % 20 != nh:
                 problems.append(f"the seed gives NH chip {nh} for the first full L5 dump, the signal's is "
                                 f"{period % 20}")
-        summary.append(f"seed at SC {match['sc']} from L1 dump {match['index']}, start SC {c['start_sc']} "
+        summary.append(f"seed at SC {match['sc']} from L1 dump {match['index']} at SC {dump1['sc']} "
+                       f"({dump1['sc'] % 4} mod 4), start SC {c['start_sc']} "
                        f"{error5:+.4f} L5 chip off (L1 replica {error1:+.5f} chip), NH chip {nh}")
     elif match:
         problems.append(f"L5 channel: {len(commits5)} start commits traced, expected one")

@@ -15,7 +15,8 @@ import gnl_model as model  # noqa: E402
 import gnl_path as path  # noqa: E402
 import gnl_track as track  # noqa: E402
 from check_acq import decode_result, expected_record  # noqa: E402
-from check_track import DUMP_FIELDS, UPDATE_FIELDS, compare_list, compare_pairs, read_trace  # noqa: E402
+from check_track import (DUMP_FIELDS, UPDATE_FIELDS, compare_list, compare_pairs, corr_records,  # noqa: E402
+                         read_records, read_trace)
 
 SHOWN = 6
 
@@ -194,16 +195,6 @@ def check_epoch(epoch, log_codes, shift, problems, label):
     if shown > SHOWN:
         problems.append(f"{label}: {shown} breaks in the pop stream in all")
     return codes, gaps
-
-
-def ring_records(ring):
-    out = []
-    if pathlib.Path("records.txt").exists():
-        for line in pathlib.Path("records.txt").read_text().splitlines():
-            name, addr, resp, data = line.split()
-            if name == ring:
-                out.append((int(addr, 16), int(resp), int(data, 16).to_bytes(64, "little")))
-    return out
 
 
 def applied_resets(config, domain):
@@ -431,7 +422,7 @@ def check_acquisition(expected, config, problems):
                         f"and 1")
 
     # Ring records of both jobs
-    ring = ring_records("ACQ")
+    ring = read_records("ACQ")
     tail = ring[config["traffic_jobs"]:]
     if len(tail) != 2:
         problems.append(f"{len(tail)} final acquisition records in the ring, expected 2")
@@ -493,25 +484,8 @@ def check_tracking(expected, config, problems):
             problems.append(f"channel {ch}: {full} full dumps agree, at least 2 are needed")
         summary.append(f"ch {ch} {same}/{len(want_dumps)} dumps")
 
-    # Correlation records in the order the loop engine took the dumps
-    logged = ring_records("CORR")
-    if len(logged) < len(trace["order"]):
-        problems.append(f"{len(logged)} correlation records for {len(trace['order'])} dumps taken")
-    bad = 0
-    for k, ((ch, index), (_, resp, data)) in enumerate(zip(trace["order"], logged)):
-        model_dumps = model_out.get(ch, {}).get("dumps", [])
-        if index >= len(model_dumps):
-            continue
-        locked, cn0 = model_out[ch]["corr"][index]
-        want = track.corr_record(model_dumps[index], locked, cn0)
-        if data != want or resp != 0:
-            bad += 1
-            if bad <= SHOWN:
-                problems.append(f"correlation record {k} (channel {ch}, dump {index}): seen {data.hex()}, "
-                                f"expected {want.hex()}")
-    if bad > SHOWN:
-        problems.append(f"{bad} correlation records differ in all")
-    return ", ".join(summary) + f", {len(logged)} correlation records"
+    corr_records("CORR", trace, model_out, summary, problems)
+    return ", ".join(summary)
 
 
 def main():
@@ -552,7 +526,7 @@ def main():
                             f"the bound is {LOSS_AFTER_RELEASE}")
 
     # Traffic records
-    traffic = ring_records("ACQ")[:config["traffic_jobs"]] if config["kind"] == "sample" else ring_records("PRE")
+    traffic = read_records("ACQ")[:config["traffic_jobs"]] if config["kind"] == "sample" else read_records("PRE")
     statuses = check_traffic(traffic, config, problems)
     reached = ""
     if config["kind"] == "sample":

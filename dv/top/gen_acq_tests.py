@@ -14,6 +14,9 @@ import gnl_regs  # noqa: E402
 import gnl_signal as sig  # noqa: E402
 import gnl_track as track  # noqa: E402
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import gen_track_tests as gen_track  # noqa: E402
+
 OKAY = 0
 SLVERR = 2
 AGC_MANUAL = 0x80
@@ -32,6 +35,8 @@ DC_SHIFT = 10
 ST_SAMPLE_RESTART = 1 << 0
 ST_REFUSED = 1 << 6
 RF_QUEUE_FULL = 1 << 2
+RF = dict(SPACING=1 << 5, CODE_LEN=1 << 6, SEED_CH=1 << 10, SIG_FIXED=1 << 15, SEC_CFG=1 << 16)
+REFUSE_ALL = (1 << 17) - 1
 
 # Signal and job of each case: C/N0, Doppler in Hz, code phase in chips at
 # file sample 0, the file sample of a data edge, centre frequency in Hz.
@@ -51,7 +56,14 @@ CASES = {
     "timeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "captimeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "handoff": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "handoff_e1": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
 }
+
+# The E1 hand-off test: the hand-off channel's shadow holds E1-C, a second
+# L1 channel runs E1-C on noise, and the L5 channel is the refused seed's
+E1_HANDOFF_CH = 0
+E1_CH = 1
+E1_MEM_BASE = 128
 
 # Hand-off channel of the full-range search and how long it is traced tracking
 HANDOFF_CH = 5
@@ -81,6 +93,107 @@ def track_shadow(ch):
 
 def rate_word(hz):
     return int(round(hz / (40.92e6 / 20) * 2 ** 32)) & 0xFFFFFFFF
+
+
+def e1_handoff(ops, r, rng, args, params, capture_cycles, submit, write, read):
+    """A search that hands off to a channel whose shadow holds E1-C, beside a
+    host-started E1-C channel on which the E1 refusals are tried. Returns the
+    E1 channel for the tracking check."""
+    def refused(name, value, causes):
+        write(name, value, SLVERR)
+        read("REFUSE", causes, REFUSE_ALL)
+        read("STATUS", ST_REFUSED, ST_REFUSED)
+        write("REFUSE", REFUSE_ALL)
+        write("STATUS", ST_REFUSED)
+
+    def cmd_addr(ch):
+        return f"{r[f'CH_START_LO_{ch}'].addr:04x} {r[f'CH_START_HI_{ch}'].addr:04x}"
+
+    # The capture, then a two-pass search around the signal handing off to
+    # channel 0. Its shadow is written to E1-C only once the job holds the
+    # channel, and the host's writes follow the file start so that the
+    # capture sees the signal where the search window expects it
+    signal_bin = int(round(2 * (CASES["handoff_e1"]["code"] - 2.5))) % 2046
+    write("JOB_BINS", ((signal_bin - args.lanes) % 2046) | (2 * args.lanes << 16))
+    submit("capture")
+    write("JOB_CTRL", (1 << 8) | (1 << 4) | (E1_HANDOFF_CH << 16))
+    write("JOB_SUBMIT", 0)
+    ops[ops.index("TRACE 2")] = "TRACE 4"
+    ops.append("SAMPLES samples.txt")
+
+    # E1 globals, the E1 channel's stored code and both shadows
+    write("E1_SEC_CODE", sig.E1C_SECONDARY)
+    write("E1_SEC_LEN", sig.E1_SEC_CHIPS)
+    channel = gen_track.host_e1_channel(E1_CH, sig.SIG_E1C, rng, sig.e1_code(rng), E1_MEM_BASE)
+    channel["rec_corr"] = 1
+    write("CMEM_ADDR", E1_MEM_BASE)
+    for word in track.memory_words(channel["chips"]):
+        write("CMEM_DATA", word)
+    script = gen_track.Script(params)
+    gen_track.shadow(script, channel)
+    held = gen_track.e1_channel(E1_HANDOFF_CH, sig.SIG_E1C, 0.0, 0.0, rng, 0)
+    held["rec_corr"] = 1
+    gen_track.shadow(script, held)
+    ops.extend(script.ops)
+    write("RING_ADDR_CORR", 0x100000)
+    write("RING_SIZE_CORR", 10)
+    write("RING_CTRL_CORR", 1)
+    ops.append(f"RING CORR {0x100000:08x} {64 << 10:x}")
+    taps = track.tap_words(gen_track.E1_TAPS)
+    tap23 = taps[2] | (taps[3] << 16)
+    tap45 = taps[4] | (taps[5] << 16)
+    ctrl = (1 << 9) | (sig.SIG_E1C << 10) | (E1_MEM_BASE << 16)
+    length = sig.E1_CHIPS | (sig.E1_CHIPS << 16)
+
+    # E1 starts with the early tap above +85 or the late tap below -85
+    ops.append(f"WSC {cmd_addr(E1_CH)} 200000")
+    write(f"CH_TAP23_{E1_CH}", 86 | (taps[3] << 16))
+    refused(f"CH_CMD_{E1_CH}", 0x4, RF["SPACING"])
+    write(f"CH_TAP23_{E1_CH}", tap23)
+    write(f"CH_TAP45_{E1_CH}", (-86 & 0x3FF) | (taps[5] << 16))
+    refused(f"CH_CMD_{E1_CH}", 0x4, RF["SPACING"])
+    write(f"CH_TAP45_{E1_CH}", tap45)
+    read(f"CH_STATE_{E1_CH}", 0, 0x300F7)
+
+    # The E1 channel starts during the capture
+    ops.append(f"WSC {cmd_addr(E1_CH)} 8000")
+    write(f"CH_CMD_{E1_CH}", 0x4)
+    state = r[f"CH_STATE_{E1_CH}"].addr
+    ops.append(f"WAITREG {state:04x} 00000002 00000003 {args.div * 2 * 40920}")
+
+    # On the enabled E1-C channel: a commit that changes the signal type or
+    # the code length, a secondary code write and a seed, all refused
+    write(f"CH_CODE_CTRL_{E1_CH}", ctrl & ~(3 << 10))
+    refused(f"CH_CMD_{E1_CH}", 0x1, RF["SIG_FIXED"])
+    write(f"CH_CODE_CTRL_{E1_CH}", ctrl)
+    write(f"CH_CODE_LEN_{E1_CH}", 1023 | (1023 << 16))
+    refused(f"CH_CMD_{E1_CH}", 0x1, RF["SIG_FIXED"] | RF["CODE_LEN"])
+    write(f"CH_CODE_LEN_{E1_CH}", length)
+    refused("E1_SEC_CODE", 0x1234567, RF["SEC_CFG"])
+    refused("E1_SEC_LEN", 13, RF["SEC_CFG"])
+    read("E1_SEC_CODE", sig.E1C_SECONDARY)
+    read("E1_SEC_LEN", sig.E1_SEC_CHIPS)
+    flags = r[f"CH_STAT_FLAGS_{E1_CH}"].addr
+    ops.append(f"WAITREG {flags:04x} 00000002 00000002 {args.div * 6 * 40920}")
+    l5 = params["NUM_L1_CH"]
+    write("SEED_BIAS", 0)
+    refused("SEED_REQ", E1_CH | (l5 << 8), RF["SEED_CH"])
+    read(f"CH_STATE_{E1_CH}", 0x2 | (1 << 4) | (sig.SIG_E1C << 16), 0x300F7)
+    read(f"CH_STATE_{l5}", 0, 0x300F7)
+
+    # The hand-off starts the channel as C/A with the job's code
+    state = r[f"CH_STATE_{E1_HANDOFF_CH}"].addr
+    ops.append(f"WAITREG {state:04x} 00000006 00000007 {capture_cycles + 400000}")
+    read(f"CH_STATE_{E1_HANDOFF_CH}", 0x6 | (1 << 4), 0x300F7)
+    ops.append(f"WAIT {args.div * TRACK_MS * 40920}")
+    ops.append("TRACE 0")
+    read("JOBQ_STATUS", 1, 0xF)
+    read(f"CH_STATE_{E1_CH}", 0x2 | (1 << 4) | (sig.SIG_E1C << 16), 0x300F7)
+    read(f"CH_STATE_{l5}", 0, 0x300F7)
+    read(f"CH_STAT_E1_{E1_HANDOFF_CH}", 0, 0x1FF3FFFF)
+    read("STATUS", 0, 0x3C)
+    read("RING_DROPS_CORR", 0)
+    return channel
 
 
 def main():
@@ -115,7 +228,7 @@ def main():
 
     # Signal: one PRN in 2 ADC steps of noise, with optional data bit flips
     rng = np.random.default_rng(args.seed)
-    count = CAPTURE_SAMPLES + (5 + TRACK_MS) * 40920 * (args.kind == "handoff")
+    count = CAPTURE_SAMPLES + (5 + TRACK_MS) * 40920 * (args.kind in ("handoff", "handoff_e1"))
     if args.kind == "captimeout":
         # room for the search's own capture after the abandoned one, so the file does not wrap
         count += 22 * 40920
@@ -233,6 +346,10 @@ def main():
         ops.append("TRACE 0")
         read("JOBQ_STATUS", 1, 0xF)
         expect_records = 1
+    elif args.kind == "handoff_e1":
+        e1_channel = e1_handoff(ops, r, rng, args, params, capture_cycles, submit, write, read)
+        jobs.append("search")
+        expect_records = 1
     elif args.kind == "timeout":
         # A two-pass search around the signal hands off to channel 0. Once the
         # hand-off start is pending the samples stop, so the confirmation window
@@ -269,13 +386,13 @@ def main():
 
     bin_count = args.lanes if args.kind in ("queue", "restart") else 2046
     start_bin = 0
-    if args.kind in ("timeout", "captimeout"):
+    if args.kind in ("timeout", "captimeout", "handoff_e1"):
         bin_count = 2 * args.lanes
         start_bin = (int(round(2 * (case["code"] - 2.5))) - args.lanes) % 2046
     search = dict(start_bin=start_bin, bin_count=bin_count, nc_ms=nc, a_tests=a_tests, b_needed=b_needed,
                   v_ms=v_ms, verify_peaks=peaks, alpha=ALPHA, search_thresh_en=0,
                   centre_rate=rate_word(case["centre"]), tag=0x100 + args.prn, attempts=1,
-                  handoff_en=int(args.kind == "timeout"), handoff_ch=0)
+                  handoff_en=int(args.kind in ("timeout", "handoff_e1")), handoff_ch=0)
     if args.kind == "handoff":
         search.update(handoff_en=1, handoff_ch=HANDOFF_CH)
         channel = dict(ch=HANDOFF_CH, band=0, cn0=case["cn0"], doppler=case["doppler"], code_phase=case["code"],
@@ -284,7 +401,18 @@ def main():
         track_config = dict(kind=args.kind, params=params, channels=[channel], div=args.div, min_dumps=TRACK_MS - 2,
                             dc_shift=DC_SHIFT)
         pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1) + "\n")
-    config = dict(kind=args.kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
+    if args.kind == "handoff_e1":
+        channel = dict(ch=E1_HANDOFF_CH, band=0, cn0=case["cn0"], doppler=case["doppler"], code_phase=case["code"],
+                       carrier_phase=0.0, bits=None, taps=gen_track.E1_TAPS, loop=track.loop_cfg(0), code=code,
+                       start="handoff", gen=1)
+        track_config = dict(kind=args.kind, params=params, channels=[channel, e1_channel], div=args.div,
+                            min_dumps=TRACK_MS - 2, dc_shift=DC_SHIFT, corr_ring="CORR",
+                            e1=dict(sec_code=sig.E1C_SECONDARY, sec_len=sig.E1_SEC_CHIPS, jump_limit=6),
+                            idle=[params["NUM_L1_CH"]], one_commit=[E1_HANDOFF_CH, E1_CH])
+        pathlib.Path("track_config.json").write_text(json.dumps(track_config, indent=1, default=int) + "\n")
+    # The checker's hand-off rules hold for this test as for the plain hand-off
+    config_kind = "handoff" if args.kind == "handoff_e1" else args.kind
+    config = dict(kind=config_kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
                   signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS,
                   expect=args.expect)
     pathlib.Path("acq_config.json").write_text(json.dumps(config, indent=1) + "\n")

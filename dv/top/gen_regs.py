@@ -13,6 +13,7 @@ OKAY = 0
 SLVERR = 2
 REFUSED_BIT = 1 << 6
 RING_CFG_BIT = 1 << 12
+SEC_CFG_BIT = 1 << 16
 
 
 def main():
@@ -65,7 +66,7 @@ def main():
 
     # Read-write registers keep exactly their field bits
     ops.append("# read-write")
-    special = {"RING_SIZE", "RING_RP", "PPS_NEXT_LO", "MEAS_NEXT_LO", "CTRL", "IRQ_MASK"}
+    special = {"RING_SIZE", "RING_RP", "PPS_NEXT_LO", "MEAS_NEXT_LO", "CTRL", "IRQ_MASK", "E1_SEC_LEN"}
     for reg in regs:
         if reg.access != "RW" or reg.name in special:
             continue
@@ -107,7 +108,7 @@ def main():
     num_ch = params["NUM_L1_CH"] + (params["NUM_L5_CH"] if params["EN_L5"] else 0)
     holes = [a for a in range(0, 0x0800, 4) if a not in mapped]
     holes += list(range(0x0800, 0x4000, 0x100))
-    holes += [0x4000 + 0x80 * c + off for c in range(num_ch) for off in (0x4C, 0x78, 0x7C)]
+    holes += [0x4000 + 0x80 * c + off for c in range(num_ch) for off in (0x4C, 0x7C)]
     holes += [0x4000 + 0x80 * num_ch + off for off in (0x00, 0x44, 0x48)]
     holes += list(range(0x4000 + 0x80 * (num_ch + 1), 0x10000, 0x1000))
     for addr in holes:
@@ -140,6 +141,18 @@ def main():
     write(named["REFUSE"], 0xFFFFFFFF)
     write(named["STATUS"], 0xFFFFFFFF)
     read(named["REFUSE"], 0)
+
+    # A secondary code longer than 32 chips is refused and leaves the length
+    sec_len = named["E1_SEC_LEN"]
+    write(sec_len, 32)
+    read(sec_len, 32)
+    write(sec_len, 33, SLVERR)
+    read(sec_len, 32)
+    read(named["REFUSE"], SEC_CFG_BIT)
+    write(named["REFUSE"], 0xFFFFFFFF)
+    write(named["STATUS"], 0xFFFFFFFF)
+    write(sec_len, sec_len.reset)
+    read(sec_len, sec_len.reset)
 
     pathlib.Path(args.out).write_text("\n".join(ops) + "\n")
     gnl_signal.write_noise_file("samples.txt", 4096, args.seed)

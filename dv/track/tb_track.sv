@@ -20,6 +20,10 @@ module tb_track;
   always #1 clk = ~clk;
 
   // Code generation
+  logic                     cmem_we;
+  logic      [        11:0] cmem_addr;
+  logic      [        31:0] cmem_wdata;
+  logic                     cmem_ready;
   logic                     ccfg_we;
   logic      [    CH_W-1:0] ccfg_ch;
   code_cfg_t                ccfg;
@@ -37,9 +41,10 @@ module tb_track;
   ) u_code (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_cmem_we   (1'b0),
-      .i_cmem_addr (12'd0),
-      .i_cmem_wdata(32'd0),
+      .i_cmem_we   (cmem_we),
+      .i_cmem_addr (cmem_addr),
+      .i_cmem_wdata(cmem_wdata),
+      .o_cmem_ready(cmem_ready),
       .i_ccfg_we   (ccfg_we),
       .i_ccfg_ch   (ccfg_ch),
       .i_ccfg      (ccfg),
@@ -82,6 +87,10 @@ module tb_track;
   logic                      late_upd;
   logic                      dump_drop;
   logic      [   NUM_CH-1:0] ch_enabled;
+  logic                      meas_abandon;
+  logic      [         31:0] sec_code = '0;
+  logic      [SEC_LEN_W-1:0] sec_len = '0;
+  logic      [   BUMP_W-1:0] jump_limit = BUMP_W'(6);
 
   gnl_trk #(
       .NUM_L1_CH(NUM_L1_CH),
@@ -117,10 +126,12 @@ module tb_track;
       .o_meas_valid    (meas_valid),
       .o_meas          (meas),
       .o_meas_done     (meas_done),
+      .o_meas_abandon  (meas_abandon),
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
-      .o_ch_enabled    (ch_enabled)
+      .o_ch_enabled    (ch_enabled),
+      .i_sec_len       (sec_len)
   );
 
   // Loop engine
@@ -167,6 +178,7 @@ module tb_track;
       .i_reinit_ch    (reinit_ch),
       .i_reinit_gen   (reinit_gen),
       .i_reinit_nco   (reinit_nco),
+      .i_reinit_keep  (1'b0),
       .i_ho_valid     (1'b0),
       .i_ho           ('0),
       .o_ho_ready     (ho_ready),
@@ -183,7 +195,10 @@ module tb_track;
       .i_stat_req     (stat_req),
       .i_stat_ch      (stat_ch),
       .o_stat_valid   (stat_valid),
-      .o_stat         (stat)
+      .o_stat         (stat),
+      .i_sec_code     (sec_code),
+      .i_sec_len      (sec_len),
+      .i_jump_limit   (jump_limit)
   );
 
   // Stream files
@@ -269,6 +284,7 @@ module tb_track;
     c.gen  = GEN_W'(1);
     for (int t = 0; t < NUM_TAPS; t++) c.cfg.tap_off[t] = TAP_OFF_W'(chan(ch, $sformatf("tap%0d", t)));
     c.cfg.code_len       = CHIP_W'(chan(ch, "code_len"));
+    c.cfg.sig            = sig_type_e'(chan(ch, "sig"));
     c.cfg.rec_corr       = 1'b1;
     c.cfg.rec_meas       = 1'b1;
     c.nco.carr_rate      = RATE_W'(chan(ch, "carr_rate"));
@@ -278,6 +294,25 @@ module tb_track;
     c.start_sc           = SC_W'(chan(ch, "start_sc"));
     return c;
   endfunction
+
+  // Stored codes, one word every other cycle so the write buffer never fills
+  task automatic write_code_memory(input string name);
+    int fd;
+    int address;
+    longint data;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "%s missing", name);
+    while ($fscanf(fd, "%d %d", address, data) == 2) begin
+      if (!cmem_ready) $fatal(1, "code memory not ready at word %0d", address);
+      cmem_we    <= 1'b1;
+      cmem_addr  <= 12'(address);
+      cmem_wdata <= 32'(data);
+      @(posedge clk);
+      cmem_we <= 1'b0;
+      @(posedge clk);
+    end
+    $fclose(fd);
+  endtask
 
   // Stimulus
   initial begin
@@ -307,6 +342,12 @@ module tb_track;
     watchdog = SETTLE_CYCLES + 100_000 + longint'(pairs) * pair_cycles;
     if (channels < 1 || channels > int'(NUM_L1_CH)) $fatal(1, "%0d channels do not fit", channels);
 
+    cmem_we = 1'b0;
+    cmem_addr = '0;
+    cmem_wdata = '0;
+    if (par.exists("sec_code")) sec_code = 32'(par["sec_code"]);
+    if (par.exists("sec_len")) sec_len = SEC_LEN_W'(par["sec_len"]);
+    if (par.exists("jump_limit")) jump_limit = BUMP_W'(par["jump_limit"]);
     ccfg_we = 1'b0;
     ccfg_ch = '0;
     ccfg = '0;
@@ -327,6 +368,7 @@ module tb_track;
 
     // The loop engine clears its configuration and reinitializes every channel first
     repeat (SETTLE_CYCLES) @(posedge clk);
+    write_code_memory($sformatf("stream_%02d.cmem", stream));
     for (int ch = 0; ch < channels; ch++) begin
       ccfg_we <= 1'b1;
       ccfg_ch <= CH_W'(ch);
@@ -367,8 +409,9 @@ module tb_track;
       @(posedge clk);
       stat_req <= 1'b0;
       do @(posedge clk); while (!stat_valid);
-      $fwrite(out_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", ch, stat.locked, stat.bit_sync,
-              stat.false_lock, stat.cn0, stat.slips, $signed(stat.carr_rate), $signed(stat.code_phase));
+      $fwrite(out_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", ch, stat.locked,
+              stat.bit_sync, stat.false_lock, stat.cn0, stat.slips, $signed(stat.carr_rate),
+              $signed(stat.code_phase), stat.jumps, stat.jump_dir, stat.bump, stat.sec_known, stat.sec_chip);
     end
 
     if (starts_done != channels) begin
@@ -435,9 +478,10 @@ module tb_track;
     if (cycle > watchdog) $fatal(1, "watchdog at cycle %0d", cycle);
     if (rst_n) begin
       if (meas_valid) begin
-        $fwrite(out_fd, "M %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", meas_sc, meas.ch,
+        $fwrite(out_fd, "M %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", meas_sc, meas.ch,
                 meas.gen, meas.band, meas.code_chip, meas.code_frac, meas.carr_phase,
-                $signed(meas.carr_cycles), $signed(meas.carr_rate), meas.code_rate, meas.ms_count);
+                $signed(meas.carr_cycles), $signed(meas.carr_rate), meas.code_rate, meas.ms_count,
+                meas.sig, meas.sec_known, meas.sec_chip);
       end
       if (corr_valid) begin
         $fwrite(out_fd, "C %0d %0d %0d %0d %0d %0d %0d %0d", corr.dump.ch, corr.dump.ms_count,
@@ -450,7 +494,8 @@ module tb_track;
           tap_q = corr.dump.tap_q[t];
           $fwrite(out_fd, " %0d %0d", tap_i, tap_q);
         end
-        $fwrite(out_fd, "\n");
+        $fwrite(out_fd, " %0d %0d %0d %0d %0d\n", corr.dump.sig, corr.dump.quarter, corr.dump.jump,
+                corr.dump.jump_dir, corr.dump.sec_count);
         dumps <= dumps + 1;
       end
       if (upd_valid && upd_ready) updates <= updates + 1;
@@ -463,6 +508,10 @@ module tb_track;
       end
       if (overrun != '0) begin
         $error("pair ring overrun %b at cycle %0d", overrun, cycle);
+        errors++;
+      end
+      if (meas_abandon) begin
+        $error("measurement epoch abandoned at cycle %0d", cycle);
         errors++;
       end
       if (dump_drop) begin

@@ -1,9 +1,14 @@
-"""C/A tracking signal at 4.092 Msps with a Doppler ramp, data bits and 3-bit samples."""
+"""C/A and E1 tracking signals at 4.092 Msps with a Doppler ramp, data bits and 3-bit samples."""
 
 import math
+import pathlib
+import sys
 from statistics import NormalDist
 
 import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import gnl_signal as sig  # noqa: E402
 
 TRACK_RATE = 4.092e6
 CHIP_RATE = 1.023e6
@@ -111,6 +116,16 @@ def signal(traj, chips, bits, bit_offset, count, level):
         return (1.0 - 2.0 * chips[np.mod(index, CA_CHIPS)]) * data
 
     code = (1.0 - weight) * chip_value(first) + weight * chip_value(second)
+    phase = traj.carrier((m[:-1] + 0.5) / TRACK_RATE)
+    return level * code * np.exp(2j * np.pi * phase)
+
+
+def e1_signal(traj, chips, component, count, level, symbols=None, secondary=None):
+    """Samples 0 to count-1 of one E1-B or E1-C signal (CBOC), each the mean over its interval, noise free.
+    Code period p of the trajectory's code phase carries symbols[p] or secondary chip p."""
+    m = np.arange(count + 1, dtype=np.float64)
+    edges = traj.code(m / TRACK_RATE)
+    code = sig.e1_interval_mean(chips, edges[:-1], edges[1:], component, symbols, secondary)
     phase = traj.carrier((m[:-1] + 0.5) / TRACK_RATE)
     return level * code * np.exp(2j * np.pi * phase)
 
