@@ -26,6 +26,8 @@ proofs=(
   "meas_epoch meas_epoch trk"
   "meas_epoch meas_epoch trk_cover"
   "nco_epoch nco_epoch prove"
+  "nco_epoch nco_epoch e1"
+  "nco_epoch nco_epoch e1_cover"
   "req_ack req_ack prove"
   "req_ack req_ack cover"
 )

@@ -83,7 +83,8 @@ module gnl_meas_trk_check
       .o_overrun       (overrun),
       .o_late_upd      (late_upd),
       .o_dump_drop     (dump_drop),
-      .o_ch_enabled    (ch_enabled)
+      .o_ch_enabled    (ch_enabled),
+      .i_sec_len       ('0)
   );
 
   // One reset at the start, none after

@@ -22,8 +22,8 @@ trk_cover: smtbmc yices
 [script]
 latch: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
 latch_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
-trk: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
-trk_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
+trk: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_replica.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
+trk_cover: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_trk_recip.sv gnl_trk_sched.sv gnl_trk_fifo.sv gnl_trk_replica.sv gnl_trk_dp.sv gnl_trk.sv gnl_meas_trk_check.sv --top gnl_meas_trk_check
 latch: prep -top gnl_meas_latch_check
 latch_cover: prep -top gnl_meas_latch_check
 trk: prep -top gnl_meas_trk_check
@@ -51,6 +51,7 @@ opt_clean
 ../../rtl/trk/gnl_trk_recip.sv
 ../../rtl/trk/gnl_trk_sched.sv
 ../../rtl/trk/gnl_trk_fifo.sv
+../../rtl/trk/gnl_trk_replica.sv
 ../../rtl/trk/gnl_trk_dp.sv
 ../../rtl/trk/gnl_trk.sv
 gnl_meas_latch_check.sv
