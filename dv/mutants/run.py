@@ -32,6 +32,17 @@ def load_rows():
     return rows
 
 
+def equivalent_ids():
+    """Rows listed as proved equivalent, with the proof each one names."""
+    proofs = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                proofs[words[0]] = words[1] if len(words) > 1 else None
+    return proofs
+
+
 def locate(text, row):
     """Find the drawn line, following it if edits above it moved it."""
     number = int(row["line"]) - 1
@@ -65,6 +76,11 @@ def run_mutant(row, build):
     tests = [t for t in row["tests"].split(",") if t]
     if not tests:
         return row["id"], "no-test", "no test named"
+    # Rows on the loop engine's table name its assembler source, so the
+    # copy's table is assembled again before the build
+    table = subprocess.run([sys.executable, "dv/bin/gen_ucode.py"], cwd=work, capture_output=True, text=True)
+    if table.returncode != 0:
+        return row["id"], "build-error", "the mutant's micro-operation table does not assemble"
     # Counters on, as in make test, so the copy's build differs from the
     # tree's only where the fault is and the compiler cache serves the rest
     proc = subprocess.run([sys.executable, "dv/bin/run_tests.py", "--jobs", "2", "--coverage",
@@ -80,7 +96,7 @@ def run_mutant(row, build):
         return row["id"], "killed", ",".join(caught)
     if failing:
         return row["id"], "timeout", "a named test hit its wall-clock limit"
-    if EQUIVALENT.exists() and row["id"] in EQUIVALENT.read_text().split():
+    if row["id"] in equivalent_ids():
         proof = subprocess.run([sys.executable, "dv/mutants/equiv.py", row["id"],
                                 "--build", str(build / "equiv")], cwd=ROOT, capture_output=True, text=True)
         if proof.returncode == 0:
