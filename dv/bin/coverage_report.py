@@ -95,13 +95,14 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--exclude", default=str(ROOT / "dv" / "coverage_exclusions.txt"))
     parser.add_argument("--plain-dir", action="append", default=[],
-                        help="tests of DIR/tests.txt ran without counters and are left out")
+                        help="tests of DIR/tests.txt ran without counters and are left out, "
+                             "as are those of any line with counters=no")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
 
     # Every test that ran must have left its database
     plain = {d.rstrip("/") for d in args.plain_dir}
-    manifest = {t["name"]: t for t in run_tests.find_tests([], skip=plain)}
+    manifest = {t["name"]: t for t in run_tests.find_tests([], skip=plain) if t.get("counters", "yes") == "yes"}
     known = run_tests.known_failures()
     default_dats, other_dats, missing = [], [], []
     for run_log in sorted(build.glob("*/run.log")):

@@ -30,8 +30,26 @@ DEFAULT_TEST_CPU = 10.0
 VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-j", str(BUILD_CORES),
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-    "--x-initial", "unique", "-O2", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "--x-initial", "unique", "-O2",
 ]
+FAST_PATH = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+
+# A manifest line with opt=lto builds its testbench at -O2 with link-time
+# optimization, for the trial harnesses whose runs take many times their build.
+# Every assertion asks the runtime library's assertion control on every clock,
+# and only across the link can gcc inline that call. One interference trial of
+# tb_stats_fe then ran in half the CPU time. The runtime library is compiled the
+# same way, so these builds do not share its objects with the others.
+LINK_TIME = ["-MAKEFLAGS", "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto'",
+             "-LDFLAGS", f"-O2 -flto={BUILD_CORES}"]
+OPTIMIZE = {"": FAST_PATH, "lto": LINK_TIME}
+
+
+def verilator_cmd(opt=""):
+    """The simulator's build command for a manifest's opt= value."""
+    if opt not in OPTIMIZE:
+        sys.exit(f"unknown opt={opt}, expected one of {sorted(OPTIMIZE)}")
+    return VERILATOR + OPTIMIZE[opt]
 
 
 def parse_manifest(path):
@@ -49,6 +67,8 @@ def parse_manifest(path):
         for key in ("name", "top", "filelist"):
             if key not in fields:
                 sys.exit(f"{path}:{number}: missing {key}=")
+        if fields.get("counters", "yes") not in ("yes", "no"):
+            sys.exit(f"{path}:{number}: counters= takes yes or no")
         fields["manifest"] = str(path)
         fields["folder"] = str(path.parent.relative_to(ROOT))
         tests.append(fields)
@@ -143,7 +163,8 @@ def run_other(test, work, log, timeout, template, usage, env=None):
 
 
 def build_key(test, extra_defines, coverage):
-    return (test["top"], test["filelist"], test.get("vflags", ""), tuple(extra_defines), coverage)
+    return (test["top"], test["filelist"], test.get("vflags", ""), tuple(extra_defines), coverage,
+            test.get("opt", ""))
 
 
 def build_dir(build_root, key):
@@ -168,14 +189,14 @@ def build_env(build_root):
 
 def build_one(key, build_root, timeout, usage):
     """Build one testbench binary, shared by every test with the same sources and flags."""
-    top, filelist, vflags, defines, coverage = key
+    top, filelist, vflags, defines, coverage, opt = key
     work = build_dir(build_root, key)
     work.mkdir(parents=True, exist_ok=True)
     log = work / "build.log"
     log.write_text("")
     # Sources are named from the repository root, so a mutant's copy generates
     # the same C++ as the tree itself and compiles only what its fault changed
-    cmd = VERILATOR + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim", "-F", filelist]
+    cmd = verilator_cmd(opt) + ["--top-module", top, "-Mdir", str(work / "obj"), "-o", "sim", "-F", filelist]
     cmd += shlex.split(vflags)
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
@@ -199,7 +220,7 @@ def verdict(test, work, log, rc, timeout, usage, checked=True, env=None):
 
 
 def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False, checked=True,
-            timeout=None, cores=1):
+            timeout=None, cores=1, harness=None):
     name = test["name"]
     work = build_root / name
     work.mkdir(parents=True, exist_ok=True)
@@ -209,6 +230,8 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
 
     # Trial scripts run as many simulations at once as the test holds cores
     env = dict(os.environ, STATS_JOBS=str(cores), TRACK_JOBS=str(cores))
+    if harness is not None:
+        env["HARNESS_SIM"] = str(harness)
 
     if "gen" in test:
         if run(script(test["gen"]), work, log, env_timeout, usage, env) != 0:
@@ -252,7 +275,7 @@ class Task:
         self.seconds = seconds
         self.action = action
         self.priority = seconds
-        self.waiting_for = None
+        self.needs = []
         self.usage = Usage()
 
 
@@ -285,24 +308,40 @@ def write_times(path, tasks):
 def schedule(tasks, jobs, report):
     """Run tasks on jobs cores, longest remaining chain first.
 
-    A test waits for its build. Whenever a core is free, the ready task whose
+    A test waits for its builds. Whenever a core is free, the ready task whose
     own time plus the longest test behind it is largest starts next, so the
     long builds and the long trials begin early and the short tests fill the
     gaps. A task that needs more cores than are free still starts when at
     least one is free, rather than leaving cores idle until enough are.
+
+    A trial that holds several cores keeps them busy only while its
+    simulations run, and its scripts generate and analyse on one core between
+    them. So one one-core test may run beside such a trial even when no core
+    is free.
     """
-    ready = [t for t in tasks if t.waiting_for is None]
+    ready = [t for t in tasks if not t.needs]
     blocked = {}
+    pending = {id(t): len(t.needs) for t in tasks}
     for task in tasks:
-        if task.waiting_for is not None:
-            blocked.setdefault(id(task.waiting_for), []).append(task)
+        for build in task.needs:
+            blocked.setdefault(id(build), []).append(task)
     free = jobs
     running = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+
+    def startable(task):
+        if free > 0:
+            return True
+        return (free == 0 and task.kind == "test" and task.cores == 1
+                and any(r.kind == "test" and r.cores > 1 for r in running.values()))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs) + 1) as pool:
         while ready or running:
             ready.sort(key=lambda t: t.priority, reverse=True)
-            while ready and free > 0:
-                task = ready.pop(0)
+            while True:
+                task = next((t for t in ready if startable(t)), None)
+                if task is None:
+                    break
+                ready.remove(task)
                 free -= task.cores
                 running[pool.submit(task.action, task)] = task
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -314,7 +353,10 @@ def schedule(tasks, jobs, report):
                 except Exception as error:  # a harness fault fails its own task only
                     result = False if task.kind == "build" else (False, f"runner error: {error}")
                 report(task, result)
-                ready.extend(blocked.pop(id(task), []))
+                for waiting in blocked.pop(id(task), []):
+                    pending[id(waiting)] -= 1
+                    if pending[id(waiting)] == 0:
+                        ready.append(waiting)
 
 
 def main():
@@ -325,7 +367,8 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--plain-dir", action="append", default=[],
-                        help="with --coverage, build the tests of DIR/tests.txt without counters")
+                        help="with --coverage, build the tests of DIR/tests.txt without counters, "
+                             "as those of any line with counters=no")
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--skip-dir", action="append", default=[],
                         help="leave out the tests listed in DIR/tests.txt, e.g. dv/stats")
@@ -356,7 +399,7 @@ def main():
     plain = {d.rstrip("/") for d in args.plain_dir}
 
     def counted(test):
-        return args.coverage and test["folder"] not in plain
+        return args.coverage and test["folder"] not in plain and test.get("counters", "yes") == "yes"
 
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
@@ -384,11 +427,23 @@ def main():
     def report(task, result):
         (report_build if task.kind == "build" else report_test)(task, result)
 
+    # A test line with harness=NAME also runs the testbench built for test NAME,
+    # whose binary it finds in HARNESS_SIM
+    every_test = {t["name"]: t for t in find_tests([])}
+    for test in tests:
+        if "harness" in test and test["harness"] not in every_test:
+            sys.exit(f"{test['name']}: harness={test['harness']} names no test")
+
+    def harness_key(test):
+        return build_key(every_test[test["harness"]], args.define, counted(every_test[test["harness"]]))
+
     # Expected CPU seconds come from the last run's record in this build folder,
     # else from the test's cpu= field, else a small default
     build_tasks = {}
     if not args.sim_cmd:
-        for key in sorted({build_key(t, args.define, counted(t)) for t in tests}):
+        keys = {build_key(t, args.define, counted(t)) for t in tests}
+        keys |= {harness_key(t) for t in tests if "harness" in t}
+        for key in sorted(keys):
             name = build_dir(build_root, key).name
             cpu = earlier.get(("build", name), DEFAULT_BUILD_CPU)
             task = Task("build", name, min(BUILD_CORES, args.jobs), cpu / BUILD_CORES,
@@ -402,13 +457,17 @@ def main():
         cpu = earlier.get(("test", test["name"]), float(test.get("cpu", DEFAULT_TEST_CPU)))
         task = Task("test", test["name"], cores, cpu / cores,
                     lambda task, test=test: run_one(test, build_root, args.define, counted(test), task.usage,
-                                                    args.sim_cmd, builds.get(task.waiting_for.key)
-                                                    if task.waiting_for else False,
-                                                    not args.no_check, args.timeout, task.cores))
+                                                    args.sim_cmd, all(builds.get(b.key) for b in task.needs)
+                                                    if task.needs else False,
+                                                    not args.no_check, args.timeout, task.cores,
+                                                    build_dir(build_root, harness_key(test)) / "obj" / "sim"
+                                                    if "harness" in test and not args.sim_cmd else None))
         if not args.sim_cmd:
-            build = build_tasks[build_key(test, args.define, counted(test))]
-            task.waiting_for = build
-            build.priority = max(build.priority, build.seconds + task.seconds)
+            task.needs = [build_tasks[build_key(test, args.define, counted(test))]]
+            if "harness" in test:
+                task.needs.append(build_tasks[harness_key(test)])
+            for build in set(task.needs):
+                build.priority = max(build.priority, build.seconds + task.seconds)
         tasks.append(task)
 
     schedule(tasks, args.jobs, report)

@@ -36,7 +36,15 @@ export POST_MACRO_PLACE_TCL = $(POST_MACRO_PLACE_TCL_$(DESIGN_NAME))
 CORE_UTILIZATION_gnl_code = 20
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
 
-# Hold fixes made before routing lose a few ps to the routed wires
-export HOLD_SLACK_MARGIN = 10
+# The 28 register files of gnl_trk need 14 a column, about 266 um, where a
+# square core would be 174 um high
+CORE_ASPECT_RATIO_gnl_trk = 2.6
+export CORE_ASPECT_RATIO = $(or $(CORE_ASPECT_RATIO_$(DESIGN_NAME)),1.0)
+
+# Hold fixes made before routing lose a few ps to the routed wires. gnl_loop
+# keeps 15 ps, because routing took 14 ps of hold from its state RAM's address
+# pins at 10 ps, and at 20 ps the hold buffers on its port paths missed setup.
+HOLD_SLACK_MARGIN_gnl_loop = 15
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),10)
 
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr/signoff.tcl
