@@ -105,5 +105,5 @@ Host interface
 --------------
 
 The register map, channel programming, the job descriptor, the record layouts
-and the ring rules are in :doc:`interface`. Unit arithmetic, which a
+and the ring rules are in ``doc/interface.rst``. Unit arithmetic, which a
 bit-exact model needs, is in the unit sections under ``doc/spec``.

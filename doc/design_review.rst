@@ -7,8 +7,10 @@ plan as it then stood, with the fix that went into the design and the test or
 run that covers it. The second table holds the cases of a later review of the
 same plan, and the third the faults that reading the RTL, its results and its
 test runs showed once every unit ran at the top level. The fourth holds the
-faults that a review of release 1.0 found. A row whose test is missing, or
-whose test still fails, says so.
+faults that a review of release 1.0 found, and the fifth those of release
+1.1. The sixth holds the cases found when the Galileo E1 plan was reviewed in
+the same way before its RTL was written, and the seventh the faults that the
+Galileo E1 top-level tests showed. A row whose test is missing, or whose test still fails, says so.
 
 First review
 ------------
@@ -215,7 +217,7 @@ Code review of the RTL
      - The discriminator is divided by the prompt's signal power with the known
        noise power of the 3-bit samples taken out, with four chips of divider
        range so noise does not clip it.
-     - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45`` (1.088, 1.155 and 1.029
+     - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45`` (1.084, 1.155 and 1.029
        Hz against 1.006 Hz)
    * - C2
      - The tracking RMS code error came from 300 ms runs started at the true
@@ -255,7 +257,8 @@ Code review of the RTL
        and 20 Hz/s.
      - medium
      - Third-order PLL and the FLL hand-over of C3. The model now slips in
-       about 3 of 10,000 runs, which stands in the known issues.
+       0.09% of 800 ms runs (loop specification, Carrier modes), which
+       stands in the known issues.
      - ``track_30dbhz`` (model runs beside it)
    * - C7
      - With a tone 30 dB above the noise 4 of 100 trials verify a wrong peak.
@@ -491,15 +494,15 @@ Review of release 1.0
      - L5 channels reset to their own gain set, the L1 gains scaled to the L5
        sample rate.
      - ``loop_reset_gains``, ``time_regs``, ``top_regs``,
-       ``top_track_seed_defaults`` (fails, see F4)
+       ``top_track_seed_defaults``
    * - F4
      - A seeded L5 start has never run through gnl_trk on L5 samples.
      - medium
      - Top-level tests track an L1 channel to bit sync, seed an L5 channel and
        compare every dump and update with the model.
-     - ``top_track_seed`` passes. ``top_track_seed_defaults`` fails, because a
-       seed after a split L1 epoch starts the L5 channel half a chip late (both
-       run by ``make test-long``, outside CI)
+     - ``top_track_seed`` and ``top_track_seed_defaults`` (both run by
+       ``make test-long``, outside CI), and ``loop_seed_split`` for seeds after
+       a split L1 epoch
    * - F5
      - The confirmation window resets to 100 ms, but a channel declares lock
        from a hand-off only after its pull-in, which takes at least five 20 ms
@@ -595,3 +598,186 @@ Review of release 1.0
      - Builds and tests are sized to the cores the machine has, and the trials
        to what each target needs (``doc/verification.rst``, CI).
      - ``.ci/run`` pinned to two cores
+
+Review of release 1.1
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - An L1 epoch that splits a sample pair ends its dump at SC 2 mod 4. The
+       seed counts L5 samples from that SC, so about half of all seeded L5
+       channels start on the next L5 pair, 0.476 L5 chip late. The seed
+       checker measured the error at the seed's SC and reported 0.024 chip.
+     - high
+     - The seed counts from the L5 pair boundary at or before the L1 dump
+       (loop specification, Seed program), in the specification, the model
+       and the micro-operations alike. The checker takes the error at the pair
+       the channel starts on and requires that pair to be an L5 pair.
+     - ``loop_seed_split``, ``loop_seed_l5``, ``trk_mid_pair``;
+       ``top_track_seed``, ``top_track_seed_defaults`` (``make test-long``)
+   * - H2
+     - The DC loop holds on blanked samples, and the blanker decides on the
+       DC-removed sample. An offset above the blank threshold with little
+       noise (a component stuck at +7, or a DC step while the blanker runs)
+       keeps every sample blanked and the estimate frozen for good.
+     - high
+     - After a histogram window that is mostly blanked, the DC loop takes
+       every sample of the next window, and software sees the escape in
+       ``FE_STATUS``. The front-end specification bounds the recovery, with
+       and without pulses.
+     - ``fe_dc_escape_stuck``, ``fe_dc_escape_step``,
+       ``fe_dc_escape_pulses``, ``fe_dc_escape_duty``,
+       ``fe_dc_escape_limit``, ``top_dc_escape``; ``stats_acq_pulse``,
+       ``stats_acq_tone`` and ``stats_acq_false_pulse`` unchanged
+   * - H3
+     - One ``.ci/run`` pinned to two cores took 84 minutes on a quiet
+       machine, which leaves no room for the E1 tests within CI's two hours.
+       Two runs on one machine also wrote their step logs to the same files.
+     - high
+     - The trial harnesses are built with link-time optimization, the
+       interference trials share the detection trial's acquisition harness,
+       and benches that differed only in a size share one build. Step logs go
+       to the run's build folder.
+     - ``.ci/run`` pinned to two cores (``doc/verification.rst``, CI). With
+       the E1 tests the pinned run had not ended after 165 minutes
+       (stopped at 95 of 245 tests), so the 90-minute budget is missed
+       and listed as a known issue.
+   * - H4
+     - The loop engine's table numbers its entries by hand, with every branch
+       target an absolute address, so inserting the E1 program would renumber
+       every later entry and target by hand.
+     - medium
+     - The table is assembled from labelled source by ``make ucode``, and
+       ``make lint`` fails when the committed table differs from the
+       assembler's output. The table was compared entry by entry before and
+       after, and its content did not change.
+     - ``make lint``; ``loop_track`` cycles per update unchanged
+
+Galileo E1 addition
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - An E1-C channel on the main peak at 30 dB-Hz. In about half of all
+       1 ms dumps the larger of very early and very late exceeds the prompt,
+       so a counter stepped on every dump drifts up and throws the replica
+       off the main peak within seconds at any limit.
+     - high
+     - The bump-jump counter steps once per 20 ms block on the block's
+       non-coherent sums, and only while the carrier loop is locked. The loop
+       specification gives the up-probability per block (0.126 on the main
+       peak at 30 dB-Hz, 0.997 on a side peak at 35 dB-Hz) and, at the
+       default limit of 6, a false move after about an hour of lock and an
+       escape within ten locked blocks in all but one run in 10^4, with
+       early and late at +-26/256. At the recommended +-64/256 the false
+       move comes after about 43 minutes and the escape within twelve
+       locked blocks.
+     - ``loop_e1_bump_main30``, ``loop_e1_bump_side35``,
+       ``loop_e1_escape``, ``loop_e1_jump``, all at +-26/256. The
+       +-64/256 figures are computed only.
+   * - E2
+     - A move's half-chip rate rides in one update. A configuration commit
+       bumps the generation before the restoring update lands, the stale
+       update is dropped, and the rate runs for three intervals, so the
+       replica moves 1.5 chips and the code is lost.
+     - medium
+     - The move is a one-interval code increment that gnl_trk adds and
+       removes by itself. The dump reports it, and the loop counts only
+       reported moves.
+     - ``trk_e1_move_split``, ``trk_e1_move_cfg``, ``loop_e1_jump``,
+       ``top_e1_move_cfg``
+   * - E3
+     - An E1 channel keeps the reset taps (early at +0.5 chip). The
+       discriminator changes sign where the BOC peak crosses zero at a third
+       of a chip, so the DLL settles 0.25 chip off the peak.
+     - medium
+     - An E1 start or configuration commit with the early tap above +85/256
+       chip or the late tap below -85/256 chip is refused with the spacing
+       cause.
+     - ``time_e1_refusals``, ``top_e1_refusals``
+   * - E4
+     - The E1 loop uses the C/A noise constant and the ideal BOC peak's
+       slope of three. The BOC replica's edges make its tap noise 0.82 of
+       C/A's, and the peak that the 4.092 Msps stream and the replica's
+       edge weights leave has another slope, so the DLL would run well away
+       from its programmed bandwidth. The loop specification gives the
+       discriminator scale ``K`` of the filtered peak at each spacing
+       (8.879 at +-26/256, an early-minus-late spacing of 0.2 chip).
+     - medium
+     - The loop keeps a noise constant per signal type and a discriminator
+       scale taken from the filtered BOC peak at +-26/256. At another
+       spacing ``dll_k1`` carries the correction, which the loop
+       specification tabulates (110 for about 1 Hz at the recommended
+       +-64/256).
+     - ``loop_e1_bn_30``, ``loop_e1_bn_35``, ``loop_e1_bn_45``,
+       ``loop_e1_track``
+   * - E5
+     - A configuration commit turns an E1-C channel at chip 2,046 into C/A
+       with length 1,023. The chip count is already past the new length, so
+       no epoch or dump comes. A shadow written to E1 after a job's check
+       also reaches the hand-off start.
+     - low
+     - Signal type and code setup change only with a start. A commit that
+       would change them on an enabled channel is refused, and a hand-off
+       start sets C/A by itself.
+     - ``time_e1_refusals``, ``time_e1_handoff``, ``top_e1_handoff``,
+       ``top_e1_refusals``
+
+Review of the Galileo E1 tests
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A configuration commit to a tracking channel (new taps, for example a
+       narrower spacing) bumps its generation, but gnl_loop learned a new
+       generation only from the reinit of an NCO commit or a start. Every
+       later dump was stale, so the channel ran open loop on its last rates
+       until the next NCO commit. The fault dates from release 1.0 and held
+       on C/A and L5 as well as on E1.
+     - high
+     - gnl_time sends a keep reinit with every configuration commit, which
+       sets the loop's generation and leaves every other state word. Dumps of
+       the generations since the last full reinit count as current, so the
+       old generation's dumps still due keep the state aligned. A full
+       reinit runs before a keep of its channel and replaces a keep still
+       waiting (loop specification, Keep reinit). The update of the dump at
+       the commit's epoch is dropped, which left gnl_trk's owed-dump count one
+       high, so every later update raised LATE_UPD. This held after an NCO
+       commit as well. The count now restarts at every commit's epoch.
+     - ``loop_keep``, ``time_commit``, ``trk_cfg_owed``,
+       ``top_e1_move_cfg``, ``top_host_commits``
+   * - G2
+     - A DISABLE or CANCEL bumped the channel's generation but sent no
+       reinit, though the loop specification has gnl_time send one with
+       every disable. The loop state of the disabled channel (prompt, bit
+       sync, lock, E1 counts) stayed as it was, so its status read as
+       tracking and a seed from it was judged on the stale bit sync. The
+       fault dates from release 1.0.
+     - medium
+     - gnl_time sends a full reinit with zero rates and the new generation
+       with every disable (interface specification, commit table).
+     - ``time_commit``, ``top_e1_refusals``

@@ -206,10 +206,6 @@ A directly written record of entry 0 leaves it held        a_stay fails at step 
                                                            task)
 =========================================================  ===============================================
 
-The jobq_end rows of the results table were measured with
-``FORMAL_JOBS=2 formal/run.sh jobq_end`` on the 8-core machine while other
-jobs kept its load average near 20, not in a CI run.
-
 Epoch latch (meas_epoch)
 ------------------------
 
@@ -330,20 +326,115 @@ because it kept the request low for good after a completion. The request now
 drops only in the cycle after the end, and the cover c_second shows a second
 epoch being armed.
 
-NCO step at an epoch (nco_epoch)
---------------------------------
+NCO step at a dump boundary (nco_epoch)
+---------------------------------------
 
-gnl_trk_dp runs with NUM_CH = 3 and EN_MPMON = 0, and code_len is 31 on the
-channel and in every commit. The channel state read from the state RAM is
-cut, so a service may start from any state. For each live service the
-harness steps the state at the start of the pair one sample at a time, as
-the Code NCO and Code epochs sections of the gnl_trk specification describe,
-switching to the new rates for every sample that starts at or after the code
-wrap. At write-back it compares code_chip, code_frac, carr_phase,
-carr_cycles, both rates, ms_count and the epoch flag, and at a dump the
-dump's carr_phase and SC. The tap sums are cut because they never reach a
-checked value. The control pipe is mapped to plain flops (memory_map), so a
-counterexample maps back to a trace.
+gnl_trk_dp runs with NUM_CH = 3, and code_len is 31 on the channel and in
+every commit. The channel state read from the state RAM is cut, so a service
+may start from any state that the datapath can write (see the assumptions
+below). For each live service the harness steps the state at the start of
+the pair one sample at a time, as the Code NCO, Code epochs and Dump
+boundaries sections of the gnl_trk specification describe, and switches to
+the new rates for every sample that starts at or after a dump boundary. Only
+a code epoch wraps the chip. The new rates and the move are taken from the
+pending commit and update words that the service reads, by the rules of the
+Pending configuration section and of Half-chip moves and the secondary
+phase, so the harness makes that choice itself
+instead of reading the datapath's. The tap sums are cut because they never
+reach a checked value. The control pipe is mapped to plain flops
+(memory_map), so a counterexample maps back to a trace.
+
+There are three tasks. The prove task builds the datapath with
+EN_MPMON = 0, as in the L1-only part, where every channel is C/A. The e1
+task builds it with EN_MPMON = 1 and DUMP_CHIPS = 8, so an E1 channel has
+dump boundaries at chips 8, 16 and 24 and at the code epoch (quarter 3 then
+has 7 chips). The signal type and the band of each service are free, so the
+e1 task covers C/A and L5 channels beside E1-B and E1-C. DUMP_CHIPS only
+sets the three compare constants of the quarter table, which are 1,023,
+2,046 and 3,069 in the product. The e1_cover task reaches the cases below.
+
+The harness assumes the following of its inputs.
+
+* Every commit and every channel state has a code length of 31.
+* A configuration commit carries the channel's own signal type, because
+  gnl_time refuses any other.
+* An update's step rate is its code rate plus JUMP_RATE (JUMP_EARLY) or
+  minus JUMP_RATE (JUMP_LATE) when it carries a move, and its code rate
+  otherwise. gnl_trk forms it this way when it takes the update.
+* i_sec_len is at most 32.
+* The state read at issue satisfies the state rule of a_state_ok. Because
+  a_state_ok proves the rule for every state that the datapath writes back,
+  and a start builds its own state, the assumption only leaves out states
+  that the state RAM never holds.
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_live_write                  A state is written back exactly for every live service
+a_chip, a_frac                The code phase after the pair, sample by sample
+a_carr, a_cycles              The carrier phase and its signed wrap count
+a_code_rate, a_step_rate,     The applied code rate, the rate that steps the phase (with the
+a_carr_rate                   move) and the carrier rate, new from the boundary on
+a_move, a_move_dir            The move flag of the next interval is set only by an applied
+                              update that carries one, and is held until the next boundary
+a_quarter                     The quarter steps at every boundary of an E1 channel, and from 3
+                              to 0, and stays 0 on every other channel
+a_sec_count                   The secondary code period count steps at the code epoch of an
+                              E1-C channel, to 0 at or above i_sec_len
+a_ms_count, a_epoch_dump      One count and one dump for every boundary
+a_state_ok                    Every written state has its chip inside its quarter and its step
+                              rate equal to the applied rate with the move
+a_dump_valid, a_dump_carr,    The dump's carrier phase, code fraction and SC at the first
+a_dump_frac, a_dump_sc        sample after the boundary, in split and unsplit pairs
+a_dump_quarter                The quarter of the interval that the sums cover
+a_dump_jump, a_dump_jump_dir  The dump reports the move of the interval that it closes
+a_dump_sec                    The secondary count of the code period that holds the sums
+a_upd_consumed                A boundary clears the pending update, applied or not
+a_cmt_done                    A boundary completes a pending configuration or NCO commit
+============================  =================================================================
+
+Together these say that a half-chip move lasts exactly one interval. It
+starts at the boundary where the update that carries it is applied, it keeps
+its rate up to the next boundary, and it ends there unless the update
+applied at that boundary carries a new move. A stale update or one that a
+pending NCO commit replaces carries no move into the interval, and the update
+is consumed at the boundary, so no move is applied twice. Because the
+pending flags, generations and words of every service are free, this holds
+for a late update that carries a move, a disable or a start inside a moved
+interval, a pending NCO or configuration commit at the opening boundary, and
+every secondary code length from 0 to 32. The proof does not
+show that the move is half a chip, because that depends on how many samples
+the 1,023-chip interval holds. fsva_nco_e1 checks every pair of full-size E1
+intervals instead (see Simulation).
+
+=============  ===========================================================================
+Cover          What e1_cover reaches, each at step 12
+=============  ===========================================================================
+c_split_q0     A pair split at the boundary from quarter 0 to quarter 1
+c_split_q1     A pair split at the boundary from quarter 1 to quarter 2
+c_split_q2     A pair split at the boundary from quarter 2 to quarter 3
+c_split_q3     A pair split at the code epoch
+c_move_opens   A split pair that opens a moved interval (JUMP_LATE)
+c_move_closes  A split pair that closes a moved interval with no new move
+=============  ===========================================================================
+
+The prove and e1 tasks run as k-induction at depth 13 with smtbmc and
+yices, and e1_cover is a cover run to the same depth. With the
+state read cut, no register of the datapath outlives a service: every
+register is a stage of the 11-cycle pipe from issue to write-back, and the
+harness's expected values travel in a pipe of their own beside it. Any
+state after 12 steps is therefore fixed by the inputs of those steps, so the
+induction step closes without helper invariants. The prove task used abc pdr
+before the E1 addition. In one run on a loaded machine that took
+195 CPU s against 42 CPU s by induction, so both tasks now use induction.
+
+The rates in the pending words are free in every task. An E1 rate may
+therefore reach half a chip per sample or more, which the E1 replica section
+of the gnl_trk specification forbids, and a move may come on any channel,
+which the unit applies as on E1. The proof covers these cases as well. The
+RTL's own assertions on them are not checked here, because the RTL is read
+with SYNTHESIS defined. The proof does not check the secondary phase that an
+update carries (``sec_known`` and ``sec_offset``).
 
 The first runs reported a failure whose trace could not be replayed, because
 the witness of the unpacked control pipe did not map back to the design.
@@ -431,10 +522,10 @@ the toggle and the echo keep the free per-bit model.
 
 The free task does the same with the real synchronizers. The prove_free
 task is the prove task without READ_FAST, so both clocks are free and the
-read clock may be the slower one. It closes too, but took 263 and 444 CPU s
-in two runs, more than all earlier FIFO tasks together, so ``make formal``
-runs it only with FORMAL_EXTRA=1 and CI leaves it out. The cover task runs under
-READ_FAST, as the prove task does, and shows that its assumptions leave the
+read clock may be the slower one. It closes too, but took 263, 444 and
+831 CPU s in three runs, more than all earlier FIFO tasks together, so
+``make formal`` runs it only with FORMAL_EXTRA=1 and CI leaves it out. The
+cover task runs under READ_FAST, as the prove task does, and shows that its assumptions leave the
 interesting behaviour possible.
 
 ==========  ===============  ===========  ========================================================
@@ -577,51 +668,74 @@ handshake before the restart was added fails a_word_settled.
 Results
 -------
 
-The figures come from the ``make formal`` step of one run of ``.ci/run`` on a
-fresh clone (FORMAL_JOBS = 3, each proof limited to 600 s) with yosys 0.69 and
-SBY 0.68 on an 8-core machine. The tests and the mutants ran beside the proofs
-in that run, and other jobs loaded the machine too (load average 17 to 29), so
-the times are several times those of a quiet machine. The limit is now
-1,200 s. The fifo_order rows are from a later ``make formal
-FORMAL_PROOFS=fifo_order`` (FORMAL_JOBS = 3) with the FIFO at 4 entries, on
-the same machine while other proofs and tests kept its load average near 19.
-They give the wall time and, in parentheses, the CPU time of the proof's own
-processes, which ``formal/run.sh`` now reports for every proof.
+Every row below comes from one ``make formal FORMAL_JOBS=2`` at commit
+67505b6, the RTL of the Galileo E1 release, except the prove_free row, which
+comes from ``make formal FORMAL_PROOFS=fifo_order_prove_free FORMAL_EXTRA=1
+FORMAL_JOBS=1`` at the same commit. The tools were Yosys 0.69, SBY 0.68,
+Yices 2.7.0 and Bitwuzla 0.8.2 on the 8-core machine, with a limit of
+1,200 s per proof (3,000 s for prove_free). Other work kept the load average between 17 and 29, so a
+proof got about a third of a core and the wall times are about three times
+the CPU times. Each result gives the wall time and, in parentheses, the CPU
+time of the proof's own processes, solvers included, as ``formal/run.sh``
+reports it.
 
-===========  ============  ======================  ===============  ==========  ==================
+===========  ============  ======================  ===============  ==========  ===================
 Proof        Task          Size                    Engine           Depth       Result
-===========  ============  ======================  ===============  ==========  ==================
-fifo_order   prove         WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 213 s (101)
-fifo_order   prove_free    WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 372 s (263)
-fifo_order   skew          WIDTH 2, 4 words        smtbmc yices     27 steps    pass, 96 s (23)
-fifo_order   free          WIDTH 2, 4 words        smtbmc yices     26 steps    pass, 41 s (11)
-fifo_order   cover         WIDTH 2, 4 words        smtbmc yices     34 steps    pass, 104 s (34)
-trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 274 s
-trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 342 s
-trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 110 s
-jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 28 s
-jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 121 s
-jobq_end     core_bound    JOB_DEPTH 2, 5-cycle    abc pdr          unbounded   pass, 160 s
+===========  ============  ======================  ===============  ==========  ===================
+fifo_order   prove         WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 369 s (140)
+fifo_order   prove_free    WIDTH 2, 4 words        abc scorr, pdr   unbounded   pass, 1,434 s (831)
+fifo_order   skew          WIDTH 2, 4 words        smtbmc yices     27 steps    pass, 54 s (33)
+fifo_order   free          WIDTH 2, 4 words        smtbmc yices     26 steps    pass, 42 s (19)
+fifo_order   cover         WIDTH 2, 4 words        smtbmc yices     34 steps    pass, 156 s (54)
+trk_sched    prove         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 145 s (43)
+trk_sched    bound         2 L1 + 1 L5             smtbmc yices     k = 3       pass, 246 s (75)
+trk_sched    cover         2 L1 + 1 L5             smtbmc yices     40 cycles   pass, 99 s (30)
+jobq_end     prove         JOB_DEPTH 2             abc pdr          unbounded   pass, 33 s (10)
+jobq_end     bound         JOB_DEPTH 2             abc pdr          unbounded   pass, 105 s (32)
+jobq_end     core_bound    JOB_DEPTH 2, 5-cycle    abc pdr          unbounded   pass, 166 s (46)
                            core milliseconds
-jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 26 s
-jobq_end     core_cover    JOB_DEPTH 2, 5-cycle    smtbmc bitwuzla  60 cycles   pass, 138 s
+jobq_end     cover         JOB_DEPTH 2             smtbmc yices     60 cycles   pass, 29 s (7)
+jobq_end     core_cover    JOB_DEPTH 2, 5-cycle    smtbmc bitwuzla  60 cycles   pass, 171 s (52)
                            core milliseconds
-meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 44 s
-meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 4 s
-meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 185 s
-meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 460 s
-nco_epoch    prove         3 channels, 31 chips    abc pdr          unbounded   pass, 423 s
-req_ack      prove         WIDTH 2                 abc pdr          unbounded   pass, 171 s
-req_ack      cover         WIDTH 2                 smtbmc yices                 pass, 144 s
-===========  ============  ======================  ===============  ==========  ==================
+meas_epoch   latch         NUM_CH 3                abc pdr          unbounded   pass, 51 s (16)
+meas_epoch   latch_cover   NUM_CH 3                smtbmc yices     30 cycles   pass, 8 s (2)
+meas_epoch   trk           2 L1 + 1 L5             smtbmc yices     k = 4       pass, 245 s (76)
+meas_epoch   trk_cover     2 L1 + 1 L5             smtbmc yices     30 cycles   pass, 1,111 s (370)
+nco_epoch    prove         3 channels, 31 chips    smtbmc yices     k = 13      pass, 118 s (46)
+nco_epoch    e1            3 channels, 31 chips,   smtbmc yices     k = 13      pass, 126 s (53)
+                           8-chip quarters
+nco_epoch    e1_cover      as e1                   smtbmc yices     13 cycles   pass, 146 s (46)
+req_ack      prove         WIDTH 2                 abc pdr          unbounded   pass, 368 s (117)
+req_ack      cover         WIDTH 2                 smtbmc yices     60 steps    pass, 194 s (96)
+===========  ============  ======================  ===============  ==========  ===================
+
+The whole run gives the figures below. They matter most for CI on a
+two-core machine.
+
+=====================  ==============================================================
+Item                   ``make formal FORMAL_JOBS=2``, commit 67505b6
+=====================  ==============================================================
+Tasks                  21 passed, 0 failed, none known
+Wall time              2,032 s (33 min 52 s), load average 17 to 29
+CPU time               1,363 s (1,347 s user, 17 s system), the same as the sum of
+                       the proofs' own times that ``formal/run.sh`` prints
+Longest task           meas_epoch trk_cover, 370 CPU s, one solver process
+=====================  ==============================================================
+
+On an idle two-core machine the proofs therefore cannot take less than about
+680 s, half the CPU time. ``.ci/run`` runs them one at a time there
+(FORMAL_JOBS = 1), and then only the five k-induction tasks, with 293 CPU s
+between them, can use both cores, so we expect about 1,200 s. This is an
+estimate from the CPU times, not a run on two cores, and CPU times measured
+on a loaded machine can be higher than on an idle one. meas_epoch trk_cover
+came within 89 s of its limit in wall time (see Weaknesses).
 
 The trk_sched and meas_epoch trk tasks close by k-induction at depths 3 and
 4 with helper invariants, so they hold at every depth. The FIFO is proved at
 4 entries under READ_FAST in CI. With both clocks free it is proved by the
-prove_free task, which only ``make formal FORMAL_EXTRA=1`` runs (its row is
-from ``make formal FORMAL_PROOFS=fifo_order_prove_free FORMAL_EXTRA=1`` with
-one job), and in CI the free and skew tasks are bounded checks that stop
-short of the first pointer wrap (step 29).
+prove_free task, which only ``make formal FORMAL_EXTRA=1`` runs, and in CI
+the free and skew tasks are bounded checks that stop short of the first
+pointer wrap (step 29).
 
 A task listed in ``dv/known_failures.txt`` prints as KNOWN and does not fail
 the run, because ``formal/run.sh`` reads that file. No proof is listed
@@ -629,19 +743,15 @@ there now. The job queue is proved to end every accepted job in exactly
 one record, within a bound while sample ticks come, and within window_ms + 2
 core milliseconds per wait when samples stop.
 
-The four fifo_order tasks replace five at 16 entries, which took 956 s of
-wall time in the CI run above (prove 4 s, bmc 38 s, free 90 s, skew 227 s,
-traffic 597 s). Run the same way as the rows above (``formal/run.sh``, the
-script of ``make formal``, on a copy of the earlier files, one proof at a
-time) they took 173 CPU s in all: prove 4, bmc 5, free 16, skew 80 and
-traffic 68. The four new tasks took 169 CPU s. abc pdr varies from run to
-run (the prove task took 83 CPU s in an earlier run of the same files), so
-the two totals are about equal rather than one clearly below the other. The
-CI run above timed the proofs by wall clock only, so the earlier figures are
-from the copy and not from that run.
-
-Outside ``make formal``, abc pdr ran 25 minutes on the meas_epoch trk task
-before its helper invariants were written, without finishing.
+The four fifo_order tasks replace five at 16 entries. In an earlier run of
+``.ci/run`` (FORMAL_JOBS = 3, 600 s per proof, load average 17 to 29) those
+five took 956 s of wall time (prove 4 s, bmc 38 s, free 90 s, skew 227 s,
+traffic 597 s). That run timed the proofs by wall clock only, so their CPU
+times come from ``formal/run.sh`` on a copy of the earlier files, one proof
+at a time: 173 CPU s in all (prove 4, bmc 5, free 16, skew 80 and traffic
+68). The four tasks at 4 entries took 169 CPU s in their first run and
+246 CPU s in the run above. Most of the difference is abc pdr on the prove
+task, which has taken 83 to 140 CPU s on the same files.
 
 Planted faults
 --------------
@@ -660,6 +770,11 @@ meas_epoch     A refused epoch pair does not count its band as finished     indu
 meas_epoch     gnl_trk never raises o_meas_abandon                          induction fails on a_abandon_refused
 meas_epoch     The time base drains an abandoned epoch                      a_shown_kept fails at step 8
 nco_epoch      The wrap count is added to carr_cycles as unsigned           a_cycles fails at step 12
+nco_epoch      A boundary with no update applied keeps the moved step       a_step_rate fails at step 12 (e1 task)
+               rate, so the move runs on
+nco_epoch      The boundary from quarter 0 to quarter 1 is one chip late    a_upd_consumed fails at step 4 (e1 task)
+nco_epoch      The dump reports the quarter after the boundary              a_dump_quarter fails at step 12 (e1 task)
+nco_epoch      An update of an older generation is applied                  a_code_rate fails at step 12 (e1 task)
 fifo_order     The full compare inverts only the top Gray bit               a_second_after fails at step 29 (prove)
 fifo_order     The write Gray pointer keeps its top bit at the wrap, so     a_second_once fails at step 44 (prove)
                the fault shows only once the pointer wraps
@@ -667,6 +782,10 @@ fifo_order     The write Gray pointer keeps its top bit at the wrap, so     a_se
 
 A failed induction step gives no trace from reset, but SymbiYosys reports it
 as UNKNOWN, which ``make formal`` counts as a failure.
+
+The four E1 faults were run as bounded checks of the e1 task to depth 13
+(the task's script with ``mode bmc``), which gives a trace from reset. Each
+took under 30 CPU s.
 
 Simulation
 ----------
@@ -712,9 +831,23 @@ fsva_nco_epoch           gnl_trk                   Every measurement record and 
                                                    the one before across NCO commits at random
                                                    epochs, with a falling carrier from the first
                                                    pair (291 commits, 955 falling wraps)
+fsva_nco_e1              gnl_trk                   The same chaining on an E1-B and an E1-C channel
+                                                   at full size (1,023-chip quarters, E1_SEC_LEN
+                                                   25, code rates of 0.35 to 0.49 chip per
+                                                   sample), with a loop update after every dump,
+                                                   about half of them with a move, and
+                                                   configuration commits that leave an update stale
+                                                   or NCO commits that drop it. Every dump's
+                                                   quarter, jump, direction and secondary count are
+                                                   checked (60,000 pairs, 96 boundaries, 22 moves,
+                                                   10 stale updates inside a moved interval, 17
+                                                   moves dropped, splits at every boundary kind)
 =======================  ========================  ================================================
 
-Every test passes. The pop and drop counts of the FIFO tests are from
+Every test passes. fsva_nco_epoch, fsva_nco_e1, fsva_meas_epoch and
+fsva_meas_refused_epoch were run again at commit 67505b6 with the test runner that ``make
+test-NAME`` calls, and gave the counts above. The other seven were not run
+again at that commit. The pop and drop counts of the FIFO tests are from
 ``make test-NAME`` after the FIFO depth became a parameter. The four FIFO
 tests also pass in the second simulator, run alone with the simulator command
 of ``make test-sim2``.
@@ -724,13 +857,17 @@ faults of the epoch latch. It fails on a_epoch_ends when a refused band is
 not counted as finished, and on a_shown_record when the time base drains an
 abandoned epoch (with the time base's own assertion on this taken out).
 
+fsva_nco_e1 was run once the same way against a copy of gnl_trk_dp that
+applies an update of an older generation, one of the planted faults of the
+e1 task. It fails on a_pair_step.
+
 Weaknesses
 ----------
 
 FIFO proof with free clocks runs outside CI
   The FIFO property is proved unbounded at 4 entries with the read clock at
   least as fast as the write clock, as gnl_fe runs it, in every ``make
-  formal``. The proof with both clocks free takes 263 to 444 CPU s and runs
+  formal``. The proof with both clocks free takes 263 to 831 CPU s and runs
   only with FORMAL_EXTRA=1. In CI a reuse of the FIFO with a slower read
   clock rests on the free and skew tasks (26 and 27 steps) and on simulation
   (lib_fifo_overflow, fsva_fifo_wr_fast).
@@ -746,3 +883,18 @@ Skew model of the read pointer
   That is what a Gray pointer synchronizer does, but it is an assumption of
   the proof, and with bits late on their own the proof fails on a_drop_full
   (see the FIFO section).
+
+Time limit of the epoch latch cover
+  meas_epoch trk_cover took 1,111 s of wall time against the limit of
+  1,200 s in the run of the results table, at 370 CPU s (264 CPU s in an
+  earlier run, one proof at a time). On a machine loaded
+  more heavily it can time out, which ``make formal`` counts as a failure.
+  FORMAL_TIMEOUT raises the limit of every proof.
+
+E1 quarters and the move at a small size
+  The nco_epoch e1 task runs 8-chip quarters in a 31-chip code, not the
+  1,023-chip quarters of the product, and it takes the step rate of an
+  update as gnl_trk's ingress forms it, without proving that ingress. It
+  does not show that a move is half a chip, which depends on how many
+  samples a full interval holds. fsva_nco_e1 checks these at full size in
+  simulation, and the trk_e1 unit tests check the ingress against the model.

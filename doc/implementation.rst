@@ -8,15 +8,43 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-The full-size synthesis and the layout were measured on the RTL of release
-1.1. Nine units were laid out at commit 1ed8f65, whose RTL differs from the
-release only in gnl_fe. gnl_fe and the full-size synthesis ran at commit
-e7ba8ae, whose RTL is that of the release, and so did ``make synth-eq``,
-``make synth-eq-top`` and the gate-level reset check (``make gates-synth``,
-``make gates-reset``). The acquisition search on gates was run by
-``make gates-acq`` at commit b69d145, on the RTL of release 1.0 apart from
-three unused constants of the register package, and it was not repeated on
-release 1.1.
+The figures come from several commits, because a unit is laid out and proved
+again only when its RTL or a package type that it uses has changed. The table
+gives the commit of each set. The RTL is that of commit dcf7146, which
+changes only the last stage of the loop multiplier in gnl_loop against
+commit 67505b6, and adds unused constants for the E1 signal types and
+record fields to the register package.
+
+=====================================  =====================================  ========
+Figures                                Make target                            Commit
+=====================================  =====================================  ========
+Full-size synthesis, both builds       ``make synth``                         dcf7146
+Whole-build proofs, both builds        ``make synth-eq-top``                  dcf7146
+gnl_trk, gnl_time layout               ``make pnr-<unit>``                    67505b6
+gnl_loop layout                        ``make pnr-gnl_loop``                  57715d8
+gnl_trk, gnl_time proofs               ``make synth-eq-<unit>``               67505b6
+gnl_loop proof                         ``make synth-eq-gnl_loop``             dcf7146
+gnl_fe layout and proof                ``make pnr-gnl_fe``,                   5ba5e88
+                                       ``make synth-eq-gnl_fe``
+Layout of the other six units          ``make pnr-<unit>``                    1ed8f65
+Proofs of the other six units          ``make synth-eq-<unit>``               e7ba8ae
+Gate-level reset check                 ``make gates-synth``,                  dcf7146
+                                       ``make gates-reset``
+Acquisition search on gates            ``make gates-acq``                     b69d145
+=====================================  =====================================  ========
+
+The RTL of gnl_trk, gnl_loop, gnl_time and gnl_top changed after commit
+5ba5e88, so every figure of these units and of the whole design was measured
+again. The RTL of gnl_fe and every package type that it uses are the same at
+commit 67505b6 as at commit 5ba5e88, where gnl_fe was last laid out and
+proved. The other six units and the package types that they use have not
+changed since release 1.1. At commit dcf7146 the full-size synthesis, the
+whole-build proofs, the gate-level reset check and the proof of gnl_loop were
+run again. gnl_loop was laid out again at commit 57715d8, which changes only
+its hold margin in the layout configuration. gnl_trk and gnl_time keep their
+figures from commit 67505b6. ``make gates-acq`` ran on the RTL of release 1.0
+apart from three unused constants of the register package, and it was not
+repeated since.
 
 Constraints
 -----------
@@ -89,11 +117,13 @@ RAM macros
 
 The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
 the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
-halo, take the least floorplan area. The default build holds 107 macros with
-62,021 square micrometres of macro area, against 60 macros and 109,611
-square micrometres with the earlier fixed choice. Most of the saving is the
-corner-turn RAM, whose 512 x 40 banks take four fakeram7_128x64 each
-instead of two fakeram7_2048x39.
+halo, take the least floorplan area. At commit 67505b6 the default build
+holds 114 macros with 64,222 square micrometres of macro area
+(``make synth-default``). On the earlier RTL where the choice was first
+measured it gave 107 macros and 62,021 square micrometres, against 60 macros
+and 109,611 square micrometres with the earlier fixed choice. Most of the
+saving is the corner-turn RAM, whose 512 x 40 banks take four
+fakeram7_128x64 each instead of two fakeram7_2048x39.
 
 Register files in layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -120,15 +150,26 @@ also routed cleanly with the smaller tiles (WC setup 86.3 ps, hold 35.5 ps),
 but the full-size tracking unit uses fakeregfile_128x64 again, so the layout
 keeps the columns.
 
+With the E1 fields in the channel state and the dump records, gnl_trk holds
+28 fakeregfile_32x46 at 8 channels (16 for the channel state and 12 for the
+dump FIFO). Each tile takes 18.8 um of a column with its halo, so the two
+columns need 14 tiles and about 266 um each, where a square core at 40%
+utilization is only 174 um high. The layout configuration therefore gives gnl_trk a core 2.6
+times as high as it is wide (``CORE_ASPECT_RATIO``), about 280 by 108 um at
+the same area.
+
 Unit synthesis and equivalence
 ------------------------------
 
 Measured with ``make synth-eq`` at full size, which synthesizes each unit on
 its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
-the netlist equal to the unit's RTL. Area is in square micrometres and
-includes the RAM macros. Slack is the synthesis estimate after placement
-wires, clock tree and port buffers. Synthesis trades spare time for area, so a
-met unit shows little slack.
+the netlist equal to the unit's RTL. The row of gnl_loop is from commit
+dcf7146 (``make synth-eq-gnl_loop``), the rows of gnl_trk and gnl_time are
+from commit 67505b6 (``make synth-eq-gnl_trk``, ``make synth-eq-gnl_time``),
+the row of gnl_fe is from commit 5ba5e88, and the others are from release
+1.1. Area is in square micrometres and includes the RAM macros. Slack is the
+synthesis estimate after placement wires, clock tree and port buffers.
+Synthesis trades spare time for area, so a met unit shows little slack.
 
 .. list-table::
    :header-rows: 1
@@ -140,10 +181,10 @@ met unit shows little slack.
      - Slack (ps)
      - Equivalence
    * - gnl_fe
-     - 9,075
-     - 2,022
-     - 1,261
-     - +1
+     - 9,144
+     - 2,024
+     - 1,266
+     - +6
      - equal
    * - gnl_imit
      - 16,298
@@ -182,25 +223,39 @@ met unit shows little slack.
      - +6
      - equal
    * - gnl_trk
-     - 51,409
-     - 14,422
-     - 14,838
-     - +61
+     - 54,248
+     - 15,269
+     - 16,081
+     - +58
      - equal
    * - gnl_loop
-     - 36,096
-     - 6,666
-     - 15,432
-     - +1
+     - 39,685
+     - 7,397
+     - 15,952
+     - +36
      - equal
    * - gnl_time
-     - 57,274
-     - 14,306
-     - 11,080
-     - +90
+     - 61,419
+     - 15,582
+     - 11,789
+     - +38
      - equal
 
-Every unit meets the clock on its own. gnl_time used to miss it by 6 ps on
+Every unit meets the clock on its own. gnl_loop missed it by 16 ps at
+commit 67505b6 (39,636 cells, area 15,930), on the 34-bit add of the
+multiplier's last stage (``u_core.u_mul.hh_r`` to ``hi_r``), which synthesis
+built as a ripple chain of full adders. Commit dcf7146 sums the upper half of
+that word twice, with and without a carry in, and picks one by the carry of
+the lower half, with the same latency. The unit now meets the clock by 36 ps
+for 49 more cells. Its latest paths run from the micro-instruction register
+``u_core.uop_r`` to the multiplier's partial products (``u_core.u_mul.pp_r``)
+and meet it by 36 to 50 ps, and the add of the last stage is no longer among
+them. That path missed by 9 ps at commit 67505b6 although its RTL has not
+changed since, so its margin depends on how synthesis sizes the rest of the
+unit. Two runs of ``make synth-eq-gnl_loop`` at commit dcf7146, with one and
+with two threads, gave the same figures.
+
+gnl_time used to miss it by 6 ps on
 a path from ``i_ch_enabled`` to ``o_ccfg_we``, which ran from port to port
 through the 72-way pick of the channel's enable bit, so the unit constraints
 left it only 20% of the period. ``o_ccfg_we`` now comes from a registered
@@ -209,7 +264,7 @@ copy of that bit.
 Full-size synthesis
 -------------------
 
-Measured with ``make synth`` (``make synth-default`` and
+Measured at commit dcf7146 with ``make synth`` (``make synth-default`` and
 ``make synth-l1only``) with the RAM wrappers mapped to the fakeram macros
 (``GNL_ASAP7_MACROS``).
 
@@ -223,32 +278,40 @@ Measured with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 340,025
-     - 81,068
-     - 113,546
-     - +99
-     - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 36 fakeregfile_128x64
+     - 350,048
+     - 83,961
+     - 115,933
+     - +10
+     - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 39 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 322,618
-     - 81,675
-     - 105,566
-     - +43
-     - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 32 fakeregfile_64x64
+     - 331,196
+     - 83,772
+     - 107,410
+     - +39
+     - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 35 fakeregfile_64x64
 
-The latest path runs through the loop engine's divider in the default build
-(``u_loop.u_core.u_div.div_r`` to ``rem_r``) and through a notch of the L1
-mitigation in the L1-only build (``frame_r`` to ``cz_r``). The loop state
-now holds 48 words a channel, which adds four fakeram7_128x64 tiles to the
-default build and three to the L1-only build.
+In the default build the latest path runs through a notch filter of the L5
+interference mitigation (``g_imit_l5.u_imit_l5.g_notch[1].u_notch.prod_r``
+to ``y_re_r``). In the L1-only build it runs through the drift multiplier of
+detection (``u_det.job_r`` to ``u_det.u_drift.mul_a_r``), with the loop
+engine's CORDIC (``u_loop.u_core.u_cordic``) less than 1 ps behind. At
+commit 67505b6 the latest paths of both builds ran through the loop engine
+(the multiplier's last add in the L1-only build). Against that commit the
+carry select added 231 cells to the default build and 6 to the L1-only build
+and left the macros as they were. Only gnl_loop changed, yet the default
+build's margin fell from 71 to 10 ps on a path of gnl_imit, so the margin of
+a whole build can move by tens of picoseconds with a change elsewhere in the
+design.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. The macros (111 in the default build, 97 in the L1-only
-build) are compared at their pins. The proof runs with both clocks, so
-glitches on clocks and resets and the clock-domain crossings are not checked,
-and values the RTL leaves unknown (an out-of-range index, a read of an
-unwritten word) may take any value in the netlist. Both netlists have the
-cell counts of the table above.
+RTL in one proof. It ran at commit dcf7146 (``make synth-eq-top-default``
+and ``make synth-eq-top-l1only``), as it had at commit 67505b6. The macros
+(114 in the default build, 100 in the L1-only build) are compared at their
+pins. The proof runs with both clocks, so glitches on clocks and resets and
+the clock-domain crossings are not checked, and values the RTL leaves unknown
+(an out-of-range index, a read of an unwritten word) may take any value in
+the netlist. Both netlists have the cell counts of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +334,12 @@ gnl_trk, gnl_loop and gnl_time are over 40,000 cells on their own even at
 these sizes, and each is still laid out whole. A unit passes when every net is
 routed, the router leaves no DRC violation, setup and hold slack are not
 negative at either corner, and the routed netlist is proved equal to the RTL.
-``make pnr-table`` prints the table below from the units' reports.
+``make pnr-table`` prints the table below from the units' reports. The row
+of gnl_loop was laid out at commit 57715d8 with ``make pnr-gnl_loop`` and
+printed with ``make pnr-table PNR_UNITS=gnl_loop``. The rows of gnl_trk and
+gnl_time were laid out at commit 67505b6 with ``make pnr-gnl_trk`` and
+``make pnr-gnl_time``. The row of gnl_fe is that of commit 5ba5e88, and the
+other six rows are from release 1.1 (see the table of commits above).
 
 .. list-table::
    :header-rows: 1
@@ -285,10 +353,10 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - Equivalence
      - Macros
    * - gnl_fe
-     - 11,144
-     - 3,136
-     - 224 / 46
-     - 714 / 11
+     - 11,219
+     - 3,157
+     - 207 / 46
+     - 721 / 11
      - clean
      - equal
      - none
@@ -341,26 +409,26 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
      - equal
      - none
    * - gnl_trk
-     - 88,159
-     - 30,451
-     - 162 / 34
-     - 501 / 8
+     - 84,216
+     - 30,163
+     - 100 / 30
+     - 467 / 5
      - clean
      - equal
-     - 15 fakeregfile_32x46
+     - 28 fakeregfile_32x46
    * - gnl_loop
-     - 51,940
-     - 16,317
-     - 56 / 40
-     - 232 / 4
+     - 55,706
+     - 16,803
+     - 38 / 49
+     - 219 / 12
      - clean
      - equal
      - 3 fakeram7_128x64
    * - gnl_time
-     - 87,979
-     - 22,140
-     - 104 / 44
-     - 237 / 8
+     - 92,188
+     - 22,560
+     - 51 / 48
+     - 247 / 10
      - clean
      - equal
      - 1 fakeram7_256x32
@@ -369,19 +437,44 @@ Cells are the standard cells after routing, fillers and taps left out, and the
 core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
-Each figure comes from ``make pnr`` (``make pnr-table`` prints the table),
-and every unit meets every target. gnl_loop has the least setup slack at the
-slow corner (56 ps), followed by gnl_imit (72 ps) and gnl_time (104 ps).
+Every unit meets every target. gnl_loop has the least setup slack at the
+slow corner (37.5 ps, from the port ``i_dump`` to the hand-off register
+``ho_r``), followed by gnl_time (51 ps, from the channel shadow's staging
+register to the response error flag ``u_chan.resp_err_r``) and gnl_imit
+(72 ps). The synthesis of gnl_loop at the layout size meets the clock by
+12 ps by its estimate (40,166 cells), and its latest path is the multiplier's
+middle add (``u_core.u_mul.p_r`` to ``mid_r``). At commit 67505b6 the same
+synthesis missed by 2 ps on that add, and the routed unit met the clock with
+17.5 ps to spare at the slow corner. The least hold slack is 5 ps, in
+gnl_code and gnl_trk at the fast corner. In gnl_trk it is a flop-to-flop path between two stages of the datapath's
+control pipeline (``u_dp.ctl_r``) whose capture flop sits later on the clock
+tree than its launch flop.
+
+The gnl_loop layout keeps 15 ps of hold margin before routing
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), where the other units keep
+10 ps. With 10 ps, on the RTL of commit dcf7146, routing took about 14 ps of
+hold from bit 5 of the state RAM's address, which runs through one inverter
+from ``u_core.o_ram_addr[5]`` to ``addr_in[5]`` of the three
+fakeram7_128x64 tiles of ``u_state_ram``. The fast corner then missed hold
+by 4.2 ps (``make pnr-gnl_loop``, 55,937 cells, WC 66.5 / 35.0 ps,
+BC 221.0 / -4.2 ps, otherwise clean and equal). We tried the margin on the
+make command line (``make pnr-gnl_loop HOLD_SLACK_MARGIN=N``). With 20 ps
+the hold buffers on the path from ``i_dump`` to ``ho_r`` missed setup at the
+slow corner by 6.3 ps. With 12 ps and with 15 ps every target was met
+(WC setup 61.5 and 37.5 ps, BC hold 8.9 and 12.4 ps), and the configuration
+keeps 15 ps for the larger hold slack. The run of ``make pnr-gnl_loop`` at
+commit 57715d8 gave the figures of the 15 ps trial exactly.
 
 Note that gnl_time still needs far more hold buffers than the other units:
-about 13,300 after clock tree synthesis and 5,600 more after global routing.
-The unit constraints launch an input 20 ps after an ideal clock edge, while
-the registers of gnl_time capture about 200 ps after that edge through the
-unit's own clock tree (190 to 220 ps at the slow corner after routing), so
-every flop fed from a port needs that delay added. Before the fix, about 7,400
-such flops sat behind the three wide record inputs and repair ran out of
-buffers (15,204, with 124 ps of hold still missing). A
-trial outside the repository timed the ports against a virtual clock with the
+about 13,900 after clock tree synthesis and 8,900 more after global routing
+at commit 67505b6, against 11,500 and 2,400 in gnl_trk (release 1.1 took
+13,300 and 5,600 in gnl_time). The unit constraints launch an input
+20 ps after an ideal clock edge, while the registers of gnl_time capture about
+200 ps after that edge through the unit's own clock tree (190 to 220 ps at the
+slow corner after routing), so every flop fed from a port needs that delay
+added. Before the fix, about 7,400 such flops sat behind the three wide record
+inputs and repair ran out of buffers (15,204, with 124 ps of hold still
+missing). A trial outside the repository timed the ports against a virtual clock with the
 spread of the unit's own clock latency (80.9 ps early, 356.2 ps late), which
 made hold worse (-259 ps at BC), so the constraints were left as they are.
 
@@ -397,8 +490,11 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes on the netlist of this release. In an earlier run with the resets
-never asserted the same check failed, so it does see unknown values.
+AGC words. It passes on the netlist of commit dcf7146 (350,048 cells, the
+figures of ``make synth-default``), as it did on that of commit 67505b6. A
+copy of the testbench outside the repository with the resets never asserted
+failed the same check on the netlist of commit 67505b6, with the control
+outputs unknown in all 400 cycles, so the check does see unknown values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist, from synthesis to
@@ -435,9 +531,29 @@ What was not run
 ----------------
 
 gnl_top is not laid out whole, since it is far over 40,000 cells, and no unit
-is laid out at full size. The full-size tracking unit would place
+is signed off at full size. The full-size tracking unit would place
 fakeregfile_128x64 tiles, and the column placement was shown to route that
-macro only on the wrapper alone with two tiles. The gate-level runs use the
+macro only on the wrapper alone with two tiles.
+
+gnl_loop is under 40,000 cells at full size, so we tried it once at commit
+67505b6 with the layout-size flow
+(``make pnr-gnl_loop PNR_PARAMS_gnl_loop=``, 39,636 cells from synthesis,
+27 fakeram7_128x64 and 4 fakeregfile_128x64). It did not reach sign-off.
+The router left 69 violations, 46 of them at the pin edge of one
+fakeregfile_128x64 tile of the configuration RAM (``u_cfg_ram``), and the
+final report stopped on four nets shorted to the power straps beside that
+tile. This is the pin escape fault described above, and the unit has no
+column placement. After global routing the worst setup slack at the slow
+corner was 0.7 ps, from the reinit pending bits (``ri_pend_r``) to the
+hand-off register (``ho_r``), so before detailed routing every path met the
+clock, the multiplier add that misses the synthesis estimate included.
+
+The gate-level runs use the
 default build at full size. The L1-only netlist and the layout-size netlist
 were not simulated, and no netlist was simulated with timing. The full-size
 design is timed at the slow corner only, by the synthesis estimate.
+
+gnl_imit, gnl_dec, gnl_code, gnl_acq, gnl_dfft and gnl_det were not laid out
+or proved again on the E1 RTL, because their RTL and the package types they
+use are those of release 1.1. gnl_fe was not laid out or proved again after
+commit 5ba5e88 for the same reason.

@@ -48,10 +48,10 @@ Build parameters
 Parameter   Default  Meaning
 ==========  =======  =========================================================
 NUM_LANES   128      Acquisition lanes
-NUM_L1_CH   48       L1 C/A tracking channels, numbered 0 to NUM_L1_CH - 1
+NUM_L1_CH   48       L1 tracking channels (C/A or E1), numbered 0 to NUM_L1_CH - 1
 NUM_L5_CH   24       L5 tracking channels, numbered NUM_L1_CH upwards
 EN_L5       1        0 removes the L5 path and channels, its ports stay unused
-EN_MPMON    1        0 removes the multipath taps 0, 1, 5 and 6
+EN_MPMON    1        0 removes the multipath taps 0, 1, 5 and 6, and with them E1 tracking
 CODE_CHIPS  1023     Length of the acquisition code buffer in chips
 JOB_DEPTH   8        Acquisition job queue entries (at most 8)
 ==========  =======  =========================================================
@@ -161,32 +161,35 @@ value without a bit range uses all 32 bits. For example, writing 0xFFFFFFFF to
 Global registers
 ~~~~~~~~~~~~~~~~
 
-======  ============  =====  ==========  =========================================================================
-Offset  Name          Type   Reset       Fields
-======  ============  =====  ==========  =========================================================================
-0x0000  ID            RO     0x474E4C53  Block identifier
-0x0004  VERSION       RO     0x00010000  Register map version
-0x0008  BUILD0        RO     build       [15:0] NUM_LANES, [23:16] NUM_L1_CH, [31:24] L5 channels (0 if EN_L5 = 0)
-0x000C  BUILD1        RO     build       [15:0] CODE_CHIPS, [19:16] JOB_DEPTH, [24] EN_L5, [25] EN_MPMON
-0x0010  CTRL          RW     0           [0] MEAS_EN, [1] PPS_EN
-0x0014  STATUS        W1C    0           Sticky status, see below
-0x0018  IRQ_MASK      RW     0           [16:0] one enable per STATUS bit
-0x001C  REFUSE        W1C    0           Sticky refusal causes, see below
-0x0020  SC_LO         RO     0           SC[31:0], a read also latches SC[63:32] into SC_HI
-0x0024  SC_HI         RO     0           SC[63:32] as latched by the last SC_LO read
-0x0028  TIMEBASE      RO/WO  0           [0] VALID (RO), [1] REARM (WO, sets VALID)
-0x0030  PPS_NEXT_LO   RW     0           Next PPS SC, low word, staged until PPS_NEXT_HI is written
-0x0034  PPS_NEXT_HI   RW     0           Next PPS SC, high word, a write loads both halves
-0x0038  PPS_PERIOD    RW     40920000    Samples between PPS edges (one second)
-0x003C  PPS_WIDTH     RW     4092000     Samples o_pps stays high (100 ms)
-0x0040  TMARK_LO      RO     0           SC of the last time mark, low word, a read latches TMARK_HI
-0x0044  TMARK_HI      RO     0           High word as latched by the last TMARK_LO read
-0x0048  MEAS_NEXT_LO  RW     0           Next measurement epoch in L1 pairs (SC / 20), low word, staged
-0x004C  MEAS_NEXT_HI  RW     0           High word, a write loads both halves
-0x0050  MEAS_PERIOD   RW     204600      Epoch period in L1 pairs of 20 samples (100 ms)
-0x0054  MEAS_SKIPPED  RO     0           Epochs skipped since MEAS_EN was last set, saturating
-0x0058  MEAS_STATUS   RO     0           [0] armed, [1] draining, [15:8] records left in the latch buffer
-======  ============  =====  ==========  =========================================================================
+======  ==============  =====  ==========  =========================================================================
+Offset  Name            Type   Reset       Fields
+======  ==============  =====  ==========  =========================================================================
+0x0000  ID              RO     0x474E4C53  Block identifier
+0x0004  VERSION         RO     0x00010001  Register map version, [31:16] major, [15:0] minor
+0x0008  BUILD0          RO     build       [15:0] NUM_LANES, [23:16] NUM_L1_CH, [31:24] L5 channels (0 if EN_L5 = 0)
+0x000C  BUILD1          RO     build       [15:0] CODE_CHIPS, [19:16] JOB_DEPTH, [24] EN_L5, [25] EN_MPMON
+0x0010  CTRL            RW     0           [0] MEAS_EN, [1] PPS_EN
+0x0014  STATUS          W1C    0           Sticky status, see below
+0x0018  IRQ_MASK        RW     0           [16:0] one enable per STATUS bit
+0x001C  REFUSE          W1C    0           Sticky refusal causes, see below
+0x0020  SC_LO           RO     0           SC[31:0], a read also latches SC[63:32] into SC_HI
+0x0024  SC_HI           RO     0           SC[63:32] as latched by the last SC_LO read
+0x0028  TIMEBASE        RO/WO  0           [0] VALID (RO), [1] REARM (WO, sets VALID)
+0x0030  PPS_NEXT_LO     RW     0           Next PPS SC, low word, staged until PPS_NEXT_HI is written
+0x0034  PPS_NEXT_HI     RW     0           Next PPS SC, high word, a write loads both halves
+0x0038  PPS_PERIOD      RW     40920000    Samples between PPS edges (one second)
+0x003C  PPS_WIDTH       RW     4092000     Samples o_pps stays high (100 ms)
+0x0040  TMARK_LO        RO     0           SC of the last time mark, low word, a read latches TMARK_HI
+0x0044  TMARK_HI        RO     0           High word as latched by the last TMARK_LO read
+0x0048  MEAS_NEXT_LO    RW     0           Next measurement epoch in L1 pairs (SC / 20), low word, staged
+0x004C  MEAS_NEXT_HI    RW     0           High word, a write loads both halves
+0x0050  MEAS_PERIOD     RW     204600      Epoch period in L1 pairs of 20 samples (100 ms)
+0x0054  MEAS_SKIPPED    RO     0           Epochs skipped since MEAS_EN was last set, saturating
+0x0058  MEAS_STATUS     RO     0           [0] armed, [1] draining, [15:8] records left in the latch buffer
+0x005C  E1_SEC_CODE     RW     0           Secondary code of E1-C, chip k in bit k, a one is a chip of -1
+0x0060  E1_SEC_LEN      RW     0           [5:0] secondary code length in chips, 0 (none) to 32
+0x0064  E1_JUMP_LIMIT   RW     6           [3:0] bump-jump counter limit, 0 turns half-chip moves off
+======  ==============  =====  ==========  =========================================================================
 
 STATUS and IRQ_MASK bits:
 
@@ -226,15 +229,20 @@ Bit  Name        Request refused
 2    QUEUE_FULL  A job submitted while JOB_DEPTH jobs are held
 3    NC          A search job with NC of 0 or above 64
 4    VERIFY      A search job with A of 0, B of 0 or above A, V of 0, or VERIFY_PEAKS of 0 or above 4
-5    SPACING     A channel commit or start with tap offsets out of range (see Channel programming)
-6    CODE_LEN    A code length of 0, above CODE_CHIPS for a job, or above 10,230 for a channel
+5    SPACING     A channel commit or start with tap offsets out of range, narrower for E1 (see Channel programming)
+6    CODE_LEN    A code length of 0, above CODE_CHIPS for a job, above 10,230 for a channel, or other than 4,092 for E1
 7    BIT_SYNC    A seed whose L1 channel has no bit sync
 8    HANDOFF     A job whose hand-off channel is absent, not L1, enabled, reserved or has a commit pending
 9    RESERVED    A CMD write to a channel reserved by a job
-10   SEED_CH     A seed with EN_L5 = 0, an L1 channel that is not L1, or an L5 channel that is absent, not L5 or enabled
+10   SEED_CH     A seed with EN_L5 = 0, whose L1 channel is absent, not L1 or was last started as E1, or whose L5 channel is
+                 absent, not L5, enabled or reserved
 11   BAD_CMD     A CMD with more than one bit set, or a START to an enabled channel
 12   RING_CFG    A ring ADDR or SIZE write while the ring is enabled, or SIZE outside 1 to 16
 13   VMS         A search job with V above 20, because a test must fit the 20 ms snapshot
+14   SIG_TYPE    A channel commit or start whose shadow selects E1 with EN_MPMON = 0, E1 on an L5 channel, or signal type 3
+15   SIG_FIXED   A channel commit to an enabled channel whose shadow differs from it in signal type or code length
+16   SEC_CFG     An E1_SEC_CODE or E1_SEC_LEN write while a channel last started as E1-C is enabled or has a
+                 commit pending, or an E1_SEC_LEN above 32
 ===  ==========  =======================================================================================================
 
 Front end, interference mitigation and decimation
@@ -253,7 +261,7 @@ Offset  Name       Type  Reset  Fields
 ======  =========  ====  =====  ============================================================================================================
 0x00    FE_CFG0    RW    0      [3:0] dc_shift, [7:4] agc_win_log2, [11:8] stuck_win_log2, [14:12] agc_step, [16] agc_en, [31:24] agc_manual
 0x04    FE_CFG1    RW    0      [15:0] agc_target, [23:16] agc_blank_limit
-0x08    FE_STATUS  RO    0      [7:0] agc_word, [15:8] stuck, [16] saturated
+0x08    FE_STATUS  RO    0      [7:0] agc_word, [15:8] stuck, [16] saturated, [17] dc_escape
 0x0C    FE_DC      RO    0      [15:0] dc_i, [31:16] dc_q
 0x10    FE_HIST01  RO    0      [15:0] hist[0], [31:16] hist[1]
 0x14    FE_HIST23  RO    0      [15:0] hist[2], [31:16] hist[3]
@@ -389,7 +397,7 @@ Offset  Name                Type  Reset       Fields
 0x10    CH_CODE_POLY        RW    0           [13:0] poly_a, [29:16] poly_b
 0x14    CH_CODE_INIT        RW    0           [13:0] init_a, [29:16] init_b
 0x18    CH_CODE_LEN         RW    0x03FF0000  [13:0] len_a, [29:16] code_len
-0x1C    CH_CODE_CTRL        RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [27:16] mem_base
+0x1C    CH_CODE_CTRL        RW    0           [3:0] stages_a, [7:4] stages_b, [8] out_inv, [9] use_mem, [11:10] sig_type, [27:16] mem_base
 0x20    CH_LOOP_PLL         RW    0x25FD0E1C  [15:0] pll_k1, [31:16] pll_k2
 0x24    CH_LOOP_FD          RW    0x00420520  [15:0] fll_k1, [31:16] dll_k1
 0x28    CH_LOOP_CTRL        RW    0x00158000  [15:0] lock_thresh, [19:16] alpha_log2, [20] fll_en
@@ -400,7 +408,7 @@ Offset  Name                Type  Reset       Fields
 0x3C    CH_START_LO         RW    0           start SC, low word
 0x40    CH_START_HI         RW    0           start SC, high word
 0x44    CH_CMD              WO    n/a         [0] COMMIT_CFG, [1] COMMIT_NCO, [2] START, [3] DISABLE, [4] CANCEL
-0x48    CH_STATE            RO    0           [0] pending, [1] enabled, [2] reserved, [7:4] generation, [9:8] kind of the last commit, [14:12] reserving job
+0x48    CH_STATE            RO    0           [0] pending, [1] enabled, [2] reserved, [7:4] generation, [9:8] kind of the last commit, [14:12] reserving job, [17:16] signal type of the last start
 0x50    CH_STAT_FLAGS       RO    n/a         [0] locked, [1] bit_sync, [2] false_lock, [31:16] cn0
 0x54    CH_STAT_SLIPS       RO    n/a         [15:0] slips
 0x58    CH_STAT_PROMPT_I    RO    n/a         prompt_i, sign-extended
@@ -411,6 +419,7 @@ Offset  Name                Type  Reset       Fields
 0x6C    CH_STAT_AMP23       RO    n/a         [15:0] tap_amp[2], [31:16] tap_amp[3]
 0x70    CH_STAT_AMP45       RO    n/a         [15:0] tap_amp[4], [31:16] tap_amp[5]
 0x74    CH_STAT_AMP6        RO    n/a         [15:0] tap_amp[6], [31:16] mp_asym
+0x78    CH_STAT_E1          RO    n/a         [15:0] jumps, [16] jump_dir, [17] sec_known, [23:20] bump, [28:24] sec_chip
 ======  ==================  ====  ==========  ==============================================================================================================
 
 
@@ -459,14 +468,16 @@ one, so an update computed before a command never lands after it.
 ==========  ==============  =========================================================================
 Command     trk_cmt_t kind  What goes with it
 ==========  ==============  =========================================================================
-COMMIT_CFG  CMT_CFG         Tap offsets, record options and code length in ``cfg``. The loop
-                            configuration goes to gnl_loop. The code setup goes to gnl_code only if
+COMMIT_CFG  CMT_CFG         Tap offsets, record options, code length and signal type in ``cfg``. The loop
+                            configuration goes to gnl_loop with a keep reinit, which moves its
+                            generation on and nothing else. The code setup goes to gnl_code only if
                             the channel is disabled. NCO rates and loop state are left alone.
 COMMIT_NCO  CMT_NCO         Rates and phases in ``nco``. gnl_loop reinitializes its filters from them
                             with the new generation.
 START       CMT_START       Everything above plus ``start_sc``. Code setup, loop configuration and
                             reinit are all sent. The channel must be disabled.
-DISABLE     CMT_DISABLE     Nothing. gnl_trk clears the channel's pending loop update.
+DISABLE     CMT_DISABLE     A reinit with zero rates, which clears the channel's loop state (bit sync,
+                            prompt, lock and E1 counts). gnl_trk clears the channel's pending loop update.
 CANCEL      CMT_DISABLE     As DISABLE, and accepted while a commit is pending, which it
                             replaces.
 ==========  ==============  =========================================================================
@@ -477,7 +488,9 @@ only when gnl_trk applies a start or a disable, and a COMMIT_CFG is refused
 while any commit of the channel is pending, so the bit is the channel's state
 for the whole time the command is handled.
 
-A configuration or NCO commit applies at the channel's next code epoch. A
+The signal type in ``cfg`` is always the channel's own, the type of its last
+start, because a COMMIT_CFG never changes it. A configuration or NCO commit
+applies at the channel's next dump boundary (its code epoch on C/A and L5). A
 start applies at the pair that begins at ``start_sc`` (the first pair that
 begins at or after it, if ``start_sc`` is not a pair boundary). A NCO commit
 wins over a loop update at the same epoch because the update carries the old
@@ -490,7 +503,11 @@ The checks made on a command, in terms of the REFUSE causes, are:
 * COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to +256
   (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to -13, the
   prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5 and 6 lie
-  within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230,
+  within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230.
+  The shadow's signal type decides SIG_TYPE and whether the E1 limits of
+  SPACING and CODE_LEN apply (see Galileo E1 channels),
+* COMMIT_CFG to an enabled channel: SIG_FIXED if the shadow's signal type or
+  code length differs from the channel's,
 * START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the command
   is checked, and BAD_CMD if the channel is enabled.
 
@@ -540,7 +557,9 @@ dropped, with no commit, if it has ``refused`` set, if its ``start_sc`` is
 less than 4,092 samples ahead of SC (a stale hand-off), or if it is for an L5
 channel whose generation no longer matches the one sent with the seed because
 the host has programmed the channel since. A dropped hand-off start never
-confirms, so its job ends through the confirmation window.
+confirms, so its job ends through the confirmation window. A hand-off start
+is always a C/A start, whatever signal type the shadow holds, and a seeded
+start has signal type 0 like every L5 start.
 
 Seeding
 ~~~~~~~
@@ -549,8 +568,147 @@ A write of ``SEED_REQ`` reads the L1 channel's status from gnl_loop and sends
 ``seed_req_t`` with the L5 channel's current generation and ``SEED_BIAS``. It
 is refused with BIT_SYNC if the L1 channel has no bit sync, SEED_CH if the
 channel numbers do not name an L1 and a disabled, unreserved L5 channel of the
-build, and PENDING if the L5 channel has a commit pending. The write response
+build or the L1 channel was last started as E1, and PENDING if the L5 channel
+has a commit pending. The write response
 returns once gnl_loop has taken the request.
+
+Galileo E1 channels
+~~~~~~~~~~~~~~~~~~~
+
+Every L1 channel can track the Galileo E1 open-service signal instead of GPS
+C/A, in builds with EN_MPMON = 1. The signal type is the ``sig_type`` field of
+``CH_CODE_CTRL`` and goes with the code setup:
+
+====  ======  ==================================================================
+Type  Signal  Code setup
+====  ======  ==================================================================
+0     C/A     Any code of 1 to 10,230 chips (also every L5 channel)
+1     E1-B    Data component, a code of 4,092 chips (4 ms), stored in the code memory
+2     E1-C    Pilot component, a stored code of 4,092 chips and the secondary code
+3     none    Refused with SIG_TYPE
+====  ======  ==================================================================
+
+A START takes the signal type from the shadow, and the channel keeps it until
+its next start, so the type never changes under a running channel.
+``CH_STATE`` shows the type of the last start sent to gnl_trk. A COMMIT_CFG
+never changes it. On an enabled channel a COMMIT_CFG is refused with SIG_FIXED
+when the shadow differs from the channel in signal type or code length, and on a
+disabled channel the shadow's type waits for the next START. A hand-off start
+is C/A with the job's code whatever the shadow holds, so acquisition never
+starts an E1 channel, and the host starts E1 channels itself from a code phase
+and Doppler it predicts. In a build with EN_MPMON = 0, a COMMIT_CFG or START
+whose shadow selects type 1 or 2 is refused with SIG_TYPE, and so is one on an
+L5 channel. The E1 limits of SPACING and CODE_LEN below follow the shadow's
+type alone, so such a refusal can carry those causes as well. Type 3 gets the
+C/A limits.
+
+Firmware writes the E1 primary codes into the code memory like any stored
+code, with ``use_mem`` set and a code length of 4,092. A code takes 128 words,
+so the memory holds 32 of them at ``mem_base`` 0, 128, 256 and so on, for
+example both components of 16 satellites. Any other code length on an E1
+channel is refused with CODE_LEN.
+
+Taps. On an E1 channel the taps have these roles, with offsets in 1/256 chip
+and positive offsets early, as for C/A:
+
+===  ==========  =====================  =================================
+Tap  Role        Usual offset           Range accepted on E1
+===  ==========  =====================  =================================
+0    monitor     free                   -256 to +256
+1    very early  +128 (half a chip)     -256 to +256
+2    early       +64                    +13 to +85
+3    prompt      0                      0
+4    late        -64                    -85 to -13
+5    very late   -128 (half a chip)     -256 to +256
+6    monitor     free                   -256 to +256
+===  ==========  =====================  =================================
+
+Early and late at +64 and -64 (half a chip early minus late) are the
+recommended setting. At the L1 code rate they lie exactly two samples apart,
+so the zero of early minus late stays on the peak wherever the sample grid
+falls on the chips. A narrower pair settles off the peak by an amount that
+depends on the grid phase, and a channel with little code Doppler follows that
+bias for seconds. The loop specification states its bandwidth, slip and jitter
+figures for +-64 with the loop words below, the move figures for both +-64 and
++-26, and the discriminator scale at other spacings. The BOC(1,1) correlation
+peak crosses zero a third of a chip from prompt, and beyond that the
+discriminator settles off the peak, so an early tap above +85 or a late tap
+below -85 is refused with SPACING. Note that the reset taps (early and late
+half a chip out) are refused for E1, so the host writes ``CH_TAP23`` and
+``CH_TAP45`` before an E1 start. Taps 1 and 5 feed the ambiguity check below
+and keep their reset offsets of +128 and -128 in normal use. The correlation
+has its side peaks there.
+
+The reset loop words are set for C/A. Before an E1 start the host writes the
+E1 words below together with the taps. The loop specification derives them
+and gives the slip and jitter figures that they reach at 30 dB-Hz.
+
+=============  ==========  ====================================================
+Register       E1 value    Fields
+=============  ==========  ====================================================
+CH_TAP01       0x008000C0  tap 0 +192 (monitor), tap 1 +128
+CH_TAP23       0x00000040  tap 2 +64, tap 3 0
+CH_TAP45       0x038003C0  tap 4 -64, tap 5 -128
+CH_TAP6        0x00000340  tap 6 -192 (monitor), record bits as needed
+CH_LOOP_PLL    0x1E040C8B  pll_k1 3211, pll_k2 7684 (16 Hz PLL)
+CH_LOOP_FD     0x006E0520  fll_k1 1312 (not used on E1), dll_k1 110 (1.007 Hz)
+CH_LOOP_CTRL   0x0005599A  lock_thresh 22938 (0.35), alpha_log2 5, fll_en 0
+=============  ==========  ====================================================
+
+Dumps. An E1 channel dumps every 1,023 chips, at chips 0, 1,023, 2,046 and
+3,069 of its 4 ms code, so every channel dumps about once a millisecond. We
+call these points, and the code epochs of C/A and L5 channels, dump
+boundaries. Configuration and NCO commits and loop updates apply at the next
+dump boundary. A channel starts at chip 0, and the dump that covers chips
+1,023q to 1,023q + 1,022 has quarter index q, so the first, partial dump has
+quarter 0. Correlation records carry the quarter index.
+
+Secondary code. ``E1_SEC_CODE`` and ``E1_SEC_LEN`` hold the E1-C secondary
+code (25 chips of 4 ms for Galileo), chip k in bit k, a one standing for a
+chip of -1. They are firmware's like the primary codes. The loop finds the
+secondary code's phase in the signs of each E1-C channel's prompts and then
+wipes it off. From then on ``CH_STAT_E1`` and the measurement records give the
+secondary chip with ``sec_known`` set. A length of 0 or 1 means that there is
+no secondary code, and ``sec_known`` then stays clear. The two registers can
+only be written while no channel whose last start was E1-C is enabled or has a
+commit pending, and a length above 32 is refused, both with SEC_CFG. A pending
+CANCEL of such a start also blocks them, because the start can reach its pair
+before the CANCEL and run until the disable lands. For example, firmware
+writes the 25 signs of the code with the first chip in bit 0 and a length of
+25 before it starts the first E1-C channel.
+
+Half-chip moves. The code loop of an E1 channel can settle on a side peak half
+a chip from the true delay, where no lock detector sees it. The loop engine
+therefore keeps a counter (``bump``) per channel that steps once per 20 ms
+block while the carrier loop is locked, up when very early or very late was
+stronger than prompt over the block and down otherwise. When a step leaves it
+at or above ``E1_JUMP_LIMIT`` the loop asks for a half-chip move towards the
+stronger tap and clears the counter. gnl_trk makes the move by raising or
+lowering the code rate by ``JUMP_RATE`` (524,801, which is 2^31 / 4,092
+rounded) for exactly one dump interval, so no chip is skipped or repeated and
+the replica moves by half a chip to within 0.0003 chip. The correlation record
+of the dump whose interval held the move has ``jump`` set with the direction,
+and only such a move is counted in ``jumps``. A limit of 0 turns the moves
+off. The loop specification gives the false-move interval on the main peak at
+30 dB-Hz and the escape time from a side peak at 35 dB-Hz for the default
+limit of 6.
+
+``CH_STAT_E1`` fields, read from gnl_loop like the other status words:
+
+=========  ==================================================================
+Field      Value
+=========  ==================================================================
+jumps      Moves reported by gnl_trk since the channel's last reinit (start,
+           NCO commit or disable), saturating at 65,535
+jump_dir   Direction of the last reported move, 0 early (code ahead), 1 late
+sec_known  The loop knows the secondary code's phase (E1-C only)
+bump       The counter, 0 to 15
+sec_chip   Secondary chip of the code period of the last dump taken, valid
+           with ``sec_known``
+=========  ==================================================================
+
+Every field reads zero on C/A and L5 channels, and ``sec_known`` and
+``sec_chip`` read zero on E1-B channels.
 
 Acquisition jobs
 ----------------
@@ -773,10 +931,11 @@ Byte  Size  Field
 0     1     0x02
 1     1     [0] band (0 L1, 1 L5)
 2     1     channel
-3     1     generation
+3     1     [3:0] generation, [5:4] signal type
 4     4     ms_count
 8     8     epoch SC
 16    2     code_chip
+18    1     [4:0] secondary chip, [7] secondary chip known
 20    4     code_frac
 24    4     carr_phase
 28    4     carr_cycles
@@ -785,6 +944,13 @@ Byte  Size  Field
 40    24    zero
 ====  ====  =====================
 
+On an E1 channel ``code_chip`` is the chip within the 4,092-chip code,
+``ms_count`` counts dump boundaries since the start, four to a code period,
+and ``code_rate`` includes a half-chip move in progress (``JUMP_RATE`` added
+or taken off). Byte 18 gives the secondary chip of the code period that holds
+the epoch once the loop has found the secondary code's phase, and is zero
+before that and on every channel other than E1-C.
+
 Correlation record (type 0x03), from ``corr_t``. It is written only for
 channels whose last configuration commit or start had ``rec_corr`` set:
 
@@ -792,15 +958,20 @@ channels whose last configuration commit or start had ``rec_corr`` set:
 Byte  Size  Field
 ====  ====  ======================================================================
 0     1     0x03
-1     1     [0] band, [1] partial, [2] locked
+1     1     [0] band, [1] partial, [2] locked, [3] jump, [4] jump direction, [6:5] quarter
 2     1     channel
-3     1     generation
+3     1     [3:0] generation, [5:4] signal type
 4     4     ms_count
 8     8     sc
 16    4     carr_phase
 20    2     cn0
 22    42    tap_i[k] at 22 + 6k and tap_q[k] at 25 + 6k (k = 0 to 6), 3 bytes each
 ====  ====  ======================================================================
+
+``jump`` is set in the one dump whose interval held a half-chip move, with
+its direction (0 early, 1 late), and ``quarter`` is the dump's quarter index.
+Both are zero on C/A and L5 channels, so records of those channels are the
+same as before E1.
 
 Ring rules
 ~~~~~~~~~~
@@ -862,8 +1033,10 @@ Requests that meet
      - The slave serves one request at a time. When a read and a write wait together, the kind not served last goes first, and after reset a read goes first. So after a write the read returns the old value, and after a read it returns the new one.
    * - A status event and a W1C write of the same bit in one cycle
      - The bit stays set.
-   * - Host commit and loop update at one epoch
+   * - Host commit and loop update at one dump boundary
      - The commit wins, because the update carries the old generation and gnl_trk drops it.
+   * - Configuration commit and dumps of the old generation still due
+     - gnl_loop takes them as current and the loop state moves on, but gnl_trk drops their updates, so the NCO keeps its rates over the two intervals after the commit's boundary. The loop closes again from the first dump of the new generation.
    * - Host command and a loop start for one channel
      - Both go through one engine. Whichever is taken first makes the channel pending. A host command is then refused with PENDING, and a loop start waits.
    * - Host command and a job submit naming the same channel
@@ -890,6 +1063,18 @@ Requests that meet
      - The lock wins and the record is ACQ_ACQUIRED.
    * - Capture wait bound and the capture's done or abort in the same cycle
      - The done or abort wins. A done or abort that comes after the bound is ignored.
+   * - Configuration or NCO commit and a half-chip move on one channel
+     - A move covers the one interval that opens at the dump boundary where its loop update is applied. A commit applied at that boundary drops the update, and the move with it. A commit applied at the boundary that closes the interval leaves the move whole. Either way the replica moves by one interval of JUMP_RATE or not at all.
+   * - Stale or late loop update while a move is in flight
+     - gnl_trk ends the move at the closing boundary on its own, whether or not an update is applied there. A late update that carries a move is applied one boundary later, and the move covers that interval instead.
+   * - Hand-off to a channel whose shadow holds E1
+     - The channel starts as C/A with the job's code. The shadow keeps its contents, and ``CH_STATE`` shows C/A.
+   * - COMMIT_CFG on a disabled channel whose shadow holds another signal type
+     - Accepted. The type takes effect with the next START, and a hand-off start still makes the channel C/A.
+   * - Secondary code write and an E1-C start
+     - The slave serves one request at a time. A write before the START is used by the channel, and one after it is refused with SEC_CFG until the channel is disabled again.
+   * - ``E1_JUMP_LIMIT`` write while channels track
+     - Each channel uses the new limit from its next block end. The order between channels is free.
 
 What was run
 ------------
@@ -901,55 +1086,71 @@ into SLVERR, and stand-ins for gnl_det, gnl_trk and gnl_loop. Expected record
 bytes are built by the testbench from the record tables above, not taken from
 the design.
 
-===============  ==========================================================================
-Test             What it shows
-===============  ==========================================================================
-time_regs        Reset values (the loop words of both bands), build registers, unmapped
-                 and read-only accesses, partial strobes, W1C status with the interrupt,
-                 the SC latch, the code memory window, and that include/gnl_regs.h
-                 matches the package
-time_same_cycle  A read and a write of one register in the same cycle, in both orders,
-                 on a local register and on a channel shadow word
-time_refusals    Every REFUSE cause, each on its own, and two causes at once (VMS with V
-                 of 21 and 31, V of 20 accepted, and V ignored for a capture job)
-time_commit      Configuration, NCO and start commits with what goes to gnl_trk, gnl_code
-                 and gnl_loop, the pending flag, cancel, a stale L5 loop start, and the
-                 loop words sent by an L5 loop start and an L1 host start at reset
-                 values
-time_queue_full  QUEUE_FULL with every entry held, and an entry freed by its record
-time_ring_error  An error response stops the ring, the record behind it and a later one
-                 are dropped and counted, their jobs end, and re-arm rewrites the slot
-time_ring_okay   The write pointer waits for the OKAY response
-time_acq_full    A full acquisition ring holds ``o_res_ready`` low until RING_RP moves
-time_handoff     Reservation at acceptance, HANDOFF and RESERVED refusals, a false alarm
-                 with disable, penalty and forced-capture retry, an ACQ_FALSE_ALARM record
-                 that releases the channel, and an ACQ_ACQUIRED record
-time_reset       Core reset with three beats of a burst sent, no handshake during reset,
-                 a read and a write taken in the first cycle after reset
-time_meas        PPS edge and width, epoch arming, measurement records, and a skipped epoch
-time_abandon     An abandoned epoch after one record leaves the ring empty and counts as
-                 skipped, and the next epoch is recorded in full
-time_corr        Correlation records filtered by rec_corr, and drops on a full ring
-time_cancel      A START far ahead cancelled, and a hand-off start replaced by the
-                 false-alarm disable. A done for the replaced start leaves the channel
-                 pending and sets no CMT_DONE, and the disable's done clears it
-time_reserved    Every read-write register written with ones and with its reserved bits
-                 alone reads back its field bits only
-time_cmem_hold   A ``CMEM_DATA`` write held 300 cycles by a full code-memory buffer, with
-                 no write, no response and a read waiting behind it, then a burst of
-                 twelve writes against a buffer that drains every 37 cycles, each
-                 landing once and in order
-time_wait_bound  Built with CORE_MS_CYCLES = 70,000. With the samples stopped, a
-                 confirmation wait and a penalty wait each end in one ACQ_ABORT_TIMEOUT
-                 record within the bound, the first with one disable and the second
-                 with none. With samples running a window ends first. A window end and
-                 a lock each meet the bound in the same cycle and win
-===============  ==========================================================================
+================  ==========================================================================
+Test              What it shows
+================  ==========================================================================
+time_regs         Reset values (the loop words of both bands), build registers, unmapped
+                  and read-only accesses, partial strobes, W1C status with the interrupt,
+                  the SC latch, the code memory window, and that include/gnl_regs.h
+                  matches the package and gives the E1 signal types, register fields and
+                  record fields of the tables above
+time_same_cycle   A read and a write of one register in the same cycle, in both orders,
+                  on a local register and on a channel shadow word
+time_refusals     Every REFUSE cause, each on its own, and two causes at once (VMS with V
+                  of 21 and 31, V of 20 accepted, and V ignored for a capture job)
+time_commit       Configuration, NCO and start commits with what goes to gnl_trk, gnl_code
+                  and gnl_loop, the pending flag, cancel, a stale L5 loop start, and the
+                  loop words sent by an L5 loop start and an L1 host start at reset
+                  values
+time_queue_full   QUEUE_FULL with every entry held, and an entry freed by its record
+time_ring_error   An error response stops the ring, the record behind it and a later one
+                  are dropped and counted, their jobs end, and re-arm rewrites the slot
+time_ring_okay    The write pointer waits for the OKAY response
+time_acq_full     A full acquisition ring holds ``o_res_ready`` low until RING_RP moves
+time_handoff      Reservation at acceptance, HANDOFF and RESERVED refusals, a false alarm
+                  with disable, penalty and forced-capture retry, an ACQ_FALSE_ALARM record
+                  that releases the channel, and an ACQ_ACQUIRED record
+time_reset        Core reset with three beats of a burst sent, no handshake during reset,
+                  a read and a write taken in the first cycle after reset
+time_meas         PPS edge and width, epoch arming, measurement records, and a skipped epoch
+time_abandon      An abandoned epoch after one record leaves the ring empty and counts as
+                  skipped, and the next epoch is recorded in full
+time_corr         Correlation records filtered by rec_corr, and drops on a full ring
+time_cancel       A START far ahead cancelled, and a hand-off start replaced by the
+                  false-alarm disable. A done for the replaced start leaves the channel
+                  pending and sets no CMT_DONE, and the disable's done clears it
+time_reserved     Every read-write register written with ones and with its reserved bits
+                  alone reads back its field bits only
+time_cmem_hold    A ``CMEM_DATA`` write held 300 cycles by a full code-memory buffer, with
+                  no write, no response and a read waiting behind it, then a burst of
+                  twelve writes against a buffer that drains every 37 cycles, each
+                  landing once and in order
+time_wait_bound   Built with CORE_MS_CYCLES = 70,000. With the samples stopped, a
+                  confirmation wait and a penalty wait each end in one ACQ_ABORT_TIMEOUT
+                  record within the bound, the first with one disable and the second
+                  with none. With samples running a window ends first. A window end and
+                  a lock each meet the bound in the same cycle and win
+time_e1_refusals  SIG_TYPE for type 3 and for E1 on an L5 channel, the E1 limits of SPACING
+                  (+85 and -85 taken, +86, -86, +12 and -12 refused, taps 1 and 5 still
+                  within 256) and CODE_LEN (4,091, 4,093, 1,023 and 10,230), several causes
+                  at once, SIG_FIXED on E1-B and C/A channels, a commit of another type to
+                  a disabled channel, ``CH_STATE`` signal type, and SEED_CH from a channel
+                  last started as E1
+time_e1_sec_cfg   The E1 global registers at their ports, SEC_CFG for lengths of 33 and 63,
+                  while an E1-C start is pending, cancelled and running, and never for
+                  E1-B, and ``E1_JUMP_LIMIT`` written at any time
+time_e1_handoff   A hand-off to a channel whose shadow holds E1-C starts C/A with the job's
+                  code, and a seeded L5 start is C/A whatever its shadow holds
+time_e1_status    ``CH_STAT_E1`` fields, and the E1 bytes of measurement and correlation
+                  records
+time_e1_l1only    Built with EN_MPMON = 0. E1-B and E1-C refused with SIG_TYPE, alone and
+                  with SPACING or CODE_LEN, and the E1 registers present
+================  ==========================================================================
 
 Every test also checks ``o_core_tick`` in every cycle against a count of the
-cycles since reset, and time_wait_bound sees it tick many times. Because the L1
-and L5 loop reset values are equal in this release, time_regs and time_commit
-cannot yet tell a channel given the wrong band's set.
+cycles since reset, and time_wait_bound sees it tick many times. The two
+bands share the reset value of ``CH_LOOP_CTRL``, so only ``CH_LOOP_PLL`` and
+``CH_LOOP_FD`` tell a channel given the wrong band's set.
 
 gnl_time sees a sample reset only through ``i_fe_evt.sample_restart``. These
 tests do not drive it, so the clearing of ``TIMEBASE.VALID`` by a sample

@@ -197,8 +197,8 @@ had 67 to 553 cells above twice the floor against 32.1 for noise. So with
 10%-duty pulses an absent PRN is reported found in about one search in 12,
 and the closed form does not hold until the DC loop is fixed.
 
-The model test takes about 25 CPU seconds. A pulse search costs about 11
-CPU seconds in the two harnesses, so the CI test runs four of them (75 CPU
+The model test takes about 25 CPU seconds. A pulse search costs about 8
+CPU seconds in the two harnesses, so the CI test runs four of them (32 CPU
 seconds in all), and the 100-search run is left outside CI. Four searches
 are too few to show the false verifications themselves, but the steady-cell
 count fails on every one of them, so ``stats_acq_false_pulse`` fails until
@@ -394,8 +394,8 @@ Each test is a line in ``dv/stats/tests.txt``. The simulation that
 ``run_tests.py`` starts runs the first trial, and the check script
 (``run_trials.py``) runs the rest in three processes at a time and prints the
 figure. The process count can be changed with ``STATS_JOBS``. The tone and
-pulse checks build the acquisition harness once into ``build/stats_cache``
-and reuse it while its sources are unchanged.
+pulse checks search their snapshots on the acquisition harness that the test
+runner built for ``stats_acq_detect`` (``harness=`` in the manifest).
 
 .. code-block:: text
 
@@ -411,13 +411,14 @@ It runs in an empty folder with
    STATS_JOBS=2 python3 <repo>/dv/stats/run_trials.py pulse --standalone \
        --fe-plusargs '+BLANK_EN=1 +BLANK_T=100 +HOLDOFF=4'
 
-and takes about 1,100 CPU seconds. ``--standalone`` builds both harnesses
-into ``build/stats_cache`` and runs trial 0 as well.
+and took about 1,100 CPU seconds with the harnesses built at -O1.
+``--standalone`` builds both harnesses into ``build/stats_cache`` and runs
+trial 0 as well.
 
 ``--jobs 2`` runs one test at a time. ``make test-stats_acq_detect`` runs a
 single test. The check scripts run ``STATS_JOBS`` trial processes at a time
 (three by default). A front-end trial simulates about 2.7 million core cycles
-and takes about 12 s of CPU, against 2.5 s for a search, so the tone and pulse
-tests each take about 1,100 s of CPU for their 100 trials. In the CI run on eight cores, with
-four tests at a time, the tone and pulse tests took about 7 minutes of wall
-time each.
+and takes about 4 s of CPU, against 1.3 s for a search, with both harnesses
+built at -O2 with link-time optimization (see the CI section of the
+verification plan). ``make test-stats_acq_pulse`` then took 622 CPU seconds
+for its 100 trials on two loaded cores, against 996 at -O1.

@@ -304,6 +304,239 @@ the code rate that the loop engine sends back (in chips per second), we fit
 discriminator and form ``Bn = var(x) / (2 T var(v))``. The first second of
 each run is left out. Over 100,000 dumps the estimate scatters by about 5%.
 
+Galileo E1
+----------
+
+E1 channels are held to the same tracking target in the same harness,
+``track_e1_30dbhz`` (``make test-track_e1_30dbhz``). Each stream carries three
+E1-B and three E1-C signals at 30 dB-Hz under a 20 Hz/s ramp, each on its
+own random 4,092-chip code, which the testbench writes into gnl_code's code
+memory at ``mem_base`` 0, 128 and so on before the starts. The signals
+follow the open service's CBOC(6,1,1/11) modulation, with a random data
+symbol per 4 ms code period on E1-B and the 25-chip secondary code on E1-C
+at a random phase. The testbench drives the secondary code and its length
+(``E1_SEC_CODE`` and ``E1_SEC_LEN``) and the move limit into gnl_trk and
+gnl_loop as gnl_time would. Every channel starts at the true phases and
+rates with ``fll_en = 0``, and runs 500 ms of settling and 300 ms measured,
+as on C/A. Two streams give six E1-B and six E1-C runs.
+
+The tap set, the loop fields and the move limit are options of
+``gen_track.py`` (``--taps``, ``--loop FIELD=VALUE`` and ``--jump-limit``),
+and the test line in ``dv/track/tests.txt`` holds the E1 configuration. The
+test now runs the second configuration below. The first is the interface's
+usual E1 taps with the L1 reset loop, and the same streams were also run at
++-64/256 with the reset loop to tell the two causes of the first miss apart.
+
+==================  =====================  ======================  =====================
+Setting             First run              Diagnostic run          Second run (the test)
+==================  =====================  ======================  =====================
+Taps 0 and 6        +192, -192             +192, -192              +192, -192
+Taps 1 and 5        +128, -128             +128, -128              +128, -128
+Taps 2 and 4        +26, -26               +64, -64                +64, -64
+pll_k1, pll_k2      3612, 9725 (18 Hz)     3612, 9725 (18 Hz)      3211, 7684 (16 Hz)
+dll_k1              66 (1.006 Hz)          66 (0.604 Hz)           110 (1.007 Hz)
+lock_thresh         32768 (0.5)            32768 (0.5)             22938 (0.35)
+alpha_log2, fll_k1  5, 1312                5, 1312                 5, 1312
+Move limit          6                      6                       6
+==================  =====================  ======================  =====================
+
+A run fails on a carrier slip as on C/A, on a code error beyond a third of a
+chip at any epoch (the BOC main peak crosses zero there), and on any
+half-chip move, whether a correlation record reports it or the final status
+counts it, because the loop specification puts false moves hours apart at
+30 dB-Hz. The measurement records must carry the channel's signal type, and
+on E1-C every epoch with the secondary phase known must name the true
+secondary chip.
+
+The textbook jitter is the formula above with the BOC(1,1) peak
+``1 - 3|x|`` (sine phase, for spacings up to half a chip) in place of the
+C/A triangle, which divides the spacing term by three and turns ``2 - D``
+into ``2 - 3D``:
+
+.. math::
+
+   \sigma = \sqrt{\frac{B_n}{2\,C/N_0}\,\frac{D}{3}\left(1 + \frac{2}{T\,C/N_0\,(2 - 3D)}\right)}\ \text{chips}
+
+D is the programmed spacing of taps 2 and 4, T = 1 ms and C/N0 = 30 dB-Hz.
+``B_n`` is the E1 DLL bandwidth measured on the bit-exact loop model at the
+test's own taps and loop fields. The check repeats the draw of the
+``loop_e1_bn_30`` run (two E1-B and two E1-C channels, 25 s each, seed 130)
+with them. A channel that loses lock holds its DLL on weak blocks, so each
+channel counts only up to its first unlocked dump or move after the first
+second.
+
+The loop's discriminator constant is set for the filtered BOC peak at
++-26/256, where its slope K is 8.879. At another spacing the DLL gain moves
+with K, which is 5.333 at +-64/256, so ``dll_k1 = 66`` programs 1.006 Hz at
++-26/256 but 0.604 Hz at +-64/256, and ``dll_k1 = 110`` programs 1.007 Hz
+there. The check prints the programmed bandwidth with this factor, from the
+same shape computation as ``dv/bin/e1_loop_figures.py``.
+
+The figures include what the CBOC signal gives away against the BOC(1,1)
+replica (0.41 dB) and what the 4.092 Msps stream does to the BOC peak (its
+height falls to 0.703 of the unfiltered one, against 0.75 for the replica
+itself), because the formula assumes a wide front end and a BOC(1,1) signal.
+
+``make track-e1-figures`` runs the test and then prints, beside the RTL
+figures, 480 runs of the same length on the bit-exact loop model at the
+test's taps and loop fields, fed with dumps made from the CBOC correlation
+shape (``gen_loop.py``'s E1 channel model, as in the loop engine's E1
+tests). The model has no requantizer and no sample grid. The target also
+computes the grid bias described below and prints the RTL's RMS code error
+with that bias taken out. These figures take about 300 CPU seconds and
+decide nothing, so the test's own check (``make test-track_e1_30dbhz``)
+leaves them out. It is ``run_track.py --reuse --model-figures`` in the
+test's build folder. ``run_track.py --model-only RUNS`` runs only the model
+side at the configuration of a ``truth.json``, which is how we try settings
+before an RTL run.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (make target)
+     - RTL, 12 runs
+     - Model, 480 runs
+     - Result
+   * - First run, ``make test-track_e1_30dbhz`` at the first configuration
+     - 1 slip (an E1-C carrier, while unlocked), no code slip or move,
+       RMS code error 0.0203 chip, 2.16 times the textbook jitter of
+       0.0094 chip (measured 1.070 Hz)
+     - 15 slips, no move, RMS code error 0.0118 chip, 1.25 times
+     - fail
+   * - Diagnostic run, the first run's streams at +-64/256 (commands below)
+     - 3 slips (two E1-B Costas half cycles below 300 Hz Doppler and the
+       same E1-C channel), no code slip or move, RMS code error
+       0.0130 chip, 0.76 times the textbook jitter of 0.0170 chip
+       (measured 0.696 Hz)
+     - 14 slips, no move, RMS code error 0.0147 chip
+     - fail
+   * - Second run, ``make test-track_e1_30dbhz``
+     - 1 slip (an E1-B Costas half cycle at 193 ms, in the settling time),
+       no code slip or move, RMS code error 0.0179 chip, 0.85 times the
+       textbook jitter of 0.0210 chip (measured 1.059 Hz)
+     - 12 slips, no move, RMS code error 0.0190 chip, 0.91 times
+     - fail
+   * - Third run, ``make test-track_e1_30dbhz`` on the release RTL, with
+       the E1 data decision from the code period's prompt sum
+     - 1 slip (the same E1-B run, carrier error up to 0.59 cycle), no code
+       slip or move, RMS code error 0.0179 chip, 0.87 times the textbook
+       jitter of 0.0207 chip (measured 1.029 Hz)
+     - 1 slip, no move, RMS code error 0.0189 chip, 0.91 times
+     - fail
+
+The third run took 1,176 CPU seconds on the shared machine under a load of
+17 to 30. The new data decision took the model's slips from 2.5% to 0.2% of
+its runs, but the RTL run at -274 Hz still slips. Its low code Doppler holds
+it at one sample grid phase, whose loss the model's dumps leave out (see
+below).
+
+The second run took 853 CPU seconds and 27.5 minutes of wall time on the
+shared machine under a load of about 21, of which the two streams took
+8.4 minutes at two at a time. The rest is the check's model work: the 25 s
+bandwidth draw, the 480 model runs and the grid-bias tables. The diagnostic
+run took 957 CPU seconds by hand, with the same steps. The first run's
+figures are those recorded when the test was added, with the bandwidth of
+``loop_e1_bn_30`` itself, and its CPU time was not recorded. The model columns of the table come from those runs, when the
+test's check still printed them. It now leaves the model runs and the
+grid-bias tables to ``make track-e1-figures``, and pinned to two loaded
+cores the test took 443 CPU seconds against 729 with them.
+
+The diagnostic run was made by hand with the test's build, in a folder of
+its own:
+
+.. code-block:: text
+
+   python3 dv/track/gen_track.py --signal e1 --streams 2 --channels 6 --seed 310 \
+       --settle-ms 500 --ms 300 --taps 192,128,64,0,-64,-128,-192
+   ln -s <build>/tests/track_e1_30dbhz/obj obj
+   python3 dv/track/run_track.py
+
+Its bandwidth was measured afterwards with the same rule as the test's. The
+fit without the rule took a channel that had lost lock and came out at
+0.001 Hz, which is why the rule is there.
+
+Two faults stand behind the first miss, and neither is a difference between
+the RTL and its models. Every E1 dump and update of gnl_trk and gnl_loop is
+compared bit for bit in their own tests.
+
+The first is a bias of the narrow early-minus-late pair that depends on
+where the sample grid falls on the chips. The 4.092 Msps stream has exactly
+four samples per chip, and the subcarrier changes sign every two samples.
+With noise-free E1-C samples and an ideal replica that takes the mean of the
+BOC(1,1) waveform over each sample, the zero of early minus late at +-26/256
+moves with the grid phase (the code phase of a sample edge, in quarters of
+a chip) as below.
+
+============  ========================
+Grid phase    Zero of E - L (chip)
+============  ========================
+0             0
+1/8           -0.017
+1/4           -0.028
+3/8           -0.030
+1/2           0, the middle of a flat stretch
+5/8           +0.030
+3/4           +0.028
+7/8           +0.017
+============  ========================
+
+A channel whose code Doppler is large sweeps the grid phase many times within
+the DLL's time constant and the bias averages out. Below about 300 Hz the
+grid phase takes over a second per cycle, and the replica follows the bias.
+In the first run the two low-Doppler runs, at 96 Hz and -274 Hz, have mean
+code errors of +0.044 and -0.028 chip over their windows. With the bias
+taken out the pooled RMS falls from 0.0203 to 0.0135 chip (1.43 times). The
+worst bias over the grid phase is 0.062 chip at +-13/256, 0.030 at +-26/256,
+0.012 at +-38/256, 0.003 at +-51/256 and zero at +-64/256, where early and
+late lie exactly two samples apart. At +-85/256 it grows again to 0.022
+chip. The diagnostic run confirms it: at +-64/256 the same two runs have
+means of -0.011 and -0.008 chip, and the pooled RMS is 0.0130 chip.
+
+The second fault is the carrier loop at 30 dB-Hz on E1. The prompt of a
+CBOC signal against the BOC(1,1) replica on the 4.092 Msps stream loses
+1.5 dB (E1-B) and 1.8 dB (E1-C) of signal to noise ratio on average, where
+a C/A prompt loses 0.4 dB, so the 18 Hz PLL works close to its threshold.
+The loss also depends on the grid phase. With sample edges on the chip
+edges it is 0.41 dB, and with the edges an eighth of a chip off it is
+2.27 dB (E1-B) and 2.63 dB (E1-C), because every other sample then straddles
+a subcarrier or chip edge. A channel with little code Doppler stays at one
+grid phase for seconds, and the requantizer adds its own loss, so the RTL
+runs report 26.4 to 28.8 dB-Hz in their status. The model's dumps carry the
+average loss only, so it slips less often than the RTL. In the first run 15
+of 480 model runs slipped (3.1%), all while the lock flag was clear, and
+the RTL run that slipped (E1-C at 2,324 Hz) held lock for one block at
+80 ms and never again. In the diagnostic run the same channel slipped and
+so did the two low-Doppler E1-B runs.
+
+The second configuration removes the grid bias and brings the RMS code
+error within the target, 0.0179 chip against a limit of 0.0315 chip, but the
+test still fails on one carrier slip. The run that slipped is the E1-B
+channel of stream 0 at -274 Hz and -20 Hz/s. It held lock from about 50 ms
+to 100 ms and lost it until about 320 ms, and in that time its carrier
+error went from 0.18 to 0.52 cycle. It then locked again
+half a cycle off, which the Costas loop cannot tell apart. The model slips
+in 2.5% of its runs, all after a lock was lost. Most model slips fall 150 to
+300 ms after the start, while the third integrator is still learning the
+ramp. A narrower PLL lowers the noise but lengthens that transient, and on
+the model (240 runs each) 14 Hz and 18 Hz with a threshold of 0.35 slipped
+in 2.5% and 2.1% of runs, 16 Hz with 0.25 in 1.2%, and 12 Hz with 0.5 in
+27%. At 2% per run twelve runs come out clean about four times in five, but
+the RTL slips more often than the model (5 of 36 runs over the three
+configurations, all on the same two streams), because of the losses the
+model leaves out. Meeting the
+target needs more carrier margin on E1 at 30 dB-Hz than the host's loop
+fields give.
+
+A long run on the model also shows what a lost lock costs on E1. In the
+25 s bandwidth draw one E1-C channel loses lock at 13.9 s and stays mostly
+unlocked. With two weak blocks in a row its DLL holds, so the code follows
+only the carrier aid, and its code error grows to 0.57 chip by 24.5 s,
+where the move counter fires. E1 has no pull-in or acquisition to bring it
+back.
+
 Running the tests
 -----------------
 
@@ -311,18 +544,22 @@ Running the tests
 folder. The test's own simulation is a 5 ms run of stream 0, which shows that
 the harness comes up cleanly. ``run_track.py`` then runs the two full streams
 at once (``TRACK_JOBS`` sets how many, 2 by default) and, while they run,
-repeats the ``loop_bn_30`` measurement on the bit-exact model to get the
-bandwidth. It prints a line per run and the summary. The pull-in test runs its
-single stream as the test's own simulation and only analyses it afterwards.
+repeats the ``loop_bn_30`` measurement (``loop_e1_bn_30`` for E1, at the
+test's own configuration) on the bit-exact model to get the bandwidth. It
+prints a line per run and the summary. The pull-in test runs its single
+stream as the test's own simulation and only analyses it afterwards.
 
-An 800 ms stream is 33 million core cycles and takes about 3 minutes of CPU
-time, so each of the two target tests takes a little over 3 minutes on two
-free cores. On the shared 8-core machine under a load of about 15 the last
-runs of track_30dbhz and track_30dbhz_fll took 6.8 and 7.0 minutes of wall
-time (389 and 350 CPU seconds), and the pull-in test half a minute.
+An 800 ms stream is 33 million core cycles. With the harness built at -O2
+with link-time optimization (see the CI section of the verification plan),
+``make test-track_30dbhz`` took 257 CPU seconds pinned to two loaded cores,
+against 336 for the same streams at -O1, with identical records. Earlier
+runs at -O1 on the shared 8-core machine under a load of about 15 took 6.8
+and 7.0 minutes of wall time for track_30dbhz and track_30dbhz_fll (389 and
+350 CPU seconds), and the pull-in test half a minute.
 
 .. code-block:: text
 
    python3 dv/bin/run_tests.py track_30dbhz
    python3 dv/bin/run_tests.py track_30dbhz_fll
    python3 dv/bin/run_tests.py track_dll_pullin
+   python3 dv/bin/run_tests.py track_e1_30dbhz

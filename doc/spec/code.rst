@@ -169,6 +169,27 @@ wrap flags and issues the code memory reads. The third cycle steps the LFSRs
 by up to two chips, picks the chips, writes the new state back and registers
 the output.
 
+Galileo E1 codes
+~~~~~~~~~~~~~~~~
+
+The E1-B and E1-C primary codes are stored codes of 4,092 chips, written by
+firmware, with ``use_mem`` set and a code_len of 4,092. A code takes 128
+words, so the memory holds 32 of them at ``mem_base`` 0, 128, 256 and so on
+up to 3,968. gnl_code does not know a channel's signal type, and the chip
+service above already serves every E1 channel of the shipped build at once,
+so E1 needs no change here. The E1 chip rate is the C/A chip rate, so an E1
+channel asks for chips as a C/A channel does, one request per L1 pair for
+about half a chip, never more than two chips. With all 48 L1 channels on E1
+the tracking load stays at 48 + 24 x 5 = 168 requests in 240 cycles, and the
+service takes one request in every cycle. A request reads chips k and k+1,
+which lie in one word or in two neighbouring words of different banks, so it
+never needs a bank twice, whatever the mix of channels. The chip position
+counts to 4,091 in 14 bits and the last word of a code is mem_base + 127,
+which stays within the 12-bit word address for every base up to 3,968. An E1
+channel's dump boundaries every 1,023 chips are gnl_trk's, and its chip
+position only wraps at chip 4,091. The loader is not used for E1, because acquisition searches C/A
+only.
+
 Acquisition loader
 ------------------
 
@@ -256,3 +277,6 @@ first cycle after it, writes a channel's configuration, requests chips
 without a restart on the same channel, writes the code memory and asks for
 the load again. Every chip and the reloaded buffer are checked against the
 model.
+
+The E1 tests ``code_e1_full`` and ``code_e1_switch`` are described in the
+verification plan (Tests).

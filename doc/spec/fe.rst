@@ -80,15 +80,16 @@ The loop is counted in samples, not cycles. With samples numbered n in the
 order they leave gnl_fe, A[n] is the accumulator after the update of sample
 n, and A[n] = 0 for every n below the first sample after a core reset. With
 k = ``i_cfg[b].dc_shift``, b[n] the blank decision that gnl_imit returns for
-sample n, and ``>>`` an arithmetic shift (rounding toward minus infinity),
-every sample n does
+sample n, e[n] the escape flag of sample n (0 in normal operation, see
+"Escape from blanking" below), and ``>>`` an arithmetic shift (rounding toward
+minus infinity), every sample n does
 
 .. code-block:: text
 
    dc[n] = (A[n-2] + 2^14) >> 15
    y[n]  = x[n] - dc[n]                              (output, never saturates)
-   A[n]  = A[n-1]                                    if b[n] = 1
-   A[n]  = A[n-1] + ((x[n] * 2^15 - A[n-1]) >> k)    if b[n] = 0
+   A[n]  = A[n-1]                                    if b[n] = 1 and e[n] = 0
+   A[n]  = A[n-1] + ((x[n] * 2^15 - A[n-1]) >> k)    otherwise
 
 So the output of sample n subtracts the estimate after the updates of the
 samples up to n - 2, and a sample that the blanker removes leaves A as it
@@ -102,14 +103,6 @@ k = 6, A = 0, no blanking and a steady code of 3, the first update gives
 A = 24,576, and the outputs are 48, 48, 47, 47 and so on. If the first of
 those samples is blanked, the first update comes one sample later and the
 outputs are 48, 48, 48, 47.
-
-Note that the loop holds for as long as every sample is blanked. The blanker
-decides on the DC-removed sample, so a band that starts with an ADC offset
-larger than the blank threshold and almost no noise (a component stuck at an
-end code, for example) can stay blanked with A at 0. The histogram has
-agc_blank_limit for this case, and the DC loop has no such escape. To avoid
-it, software enables the blanker only after the DC loop has settled, which
-takes about 2^(k+2) samples. The saturated flag is raised in the stuck case.
 
 The rule holds for any gap of three or more core cycles between samples, so
 a test at one sample every third cycle and the product at one every twelfth
@@ -166,6 +159,125 @@ only. The statistical acquisition trials run at 10 and the tracking tests at
 12. The reset value of FE_CFG0 is 0, which leaves the loop off, so software
 must set dc_shift before it starts a search.
 
+Escape from blanking
+^^^^^^^^^^^^^^^^^^^^
+
+The blanker decides on the DC-removed sample, so an offset larger than the
+blank threshold with little noise gets every sample blanked, and a loop that
+held on every blanked sample would never remove it. This happens when a
+component sticks near an end code, or when the RF chip changes its gain while
+the blanker runs and the DC steps. The loop therefore escapes the way the
+histogram does. While the histogram windows are mostly blanked, it takes every
+sample and ignores the blank decision until the blanking stops.
+
+The escape uses the histogram window and limit (``agc_win_log2`` = W and
+``agc_blank_limit`` = L) and has no setting of its own. A window is mostly
+blanked when its count of blanked samples B exceeds floor(L x 2^W / 256),
+which is the same test that publishes the window's full counts (see
+Histogram). The flag of sample n is
+
+* e[n] = 1 when the last window that ended before sample n was mostly blanked,
+* e[n] = 0 when it was not, and for every sample before the first window end after a core reset.
+
+The flag changes only between windows, which are aligned to SC. The escape
+starts with the first sample of the window after a mostly blanked window,
+whose SC has its low W bits all zero. It ends with the last sample of the
+first window that is not mostly blanked, whose SC has its low W bits all
+ones. B counts the blanker's decisions b[n], which the escape leaves as they
+are, so gnl_imit still removes those samples and the histogram still leaves
+them out of its passed counts. For example, with W = 7 and L = 128, a window
+with 65 or more blanked samples puts the whole next window into the escape,
+and the first later window with 64 or fewer ends it.
+
+The flag is kept whatever the value of dc_shift. With k = 0 it is still
+computed and shown, and A stays at 0. Which window first uses a new W or L
+is not specified, so bit-exact tests keep both steady while samples flow. A
+core reset clears the flag and the count. A sample reset alone
+keeps both, like the rest of the histogram state, because the gap falls
+inside a window.
+
+Software sees the flag as ``dc_escape`` in ``fe_band_status_t`` (bit 17 of
+FE_STATUS). It shows e of the next sample and changes together with hist. A
+flag that stays set means that every window is mostly blanked. The cause can
+be a strong tone, a stuck component or a threshold below the noise, and in
+each case the DC loop then runs on every sample, as with the blanker off.
+
+Pulses never start the escape at the recommended settings, which are L = 128
+and W of 7 or more on every band whose blanker is enabled. The 10% duty case
+of gnl_imit (41 samples in every 410, hold-off 4) blanks 45 samples per
+pulse. The table gives the most blanked samples that any window can hold,
+against the limit at L = 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - Most blanked samples from pulses
+     - Limit at L = 128
+   * - 7
+     - 45
+     - 64
+   * - 8
+     - 45
+     - 128
+   * - 9
+     - 90
+     - 256
+   * - 10
+     - 135
+     - 512
+   * - 11 to 15
+     - 11% of the window
+     - 1,024 to 16,384
+
+The pulse trials (stats_acq_pulse and stats_acq_false_pulse) run at W = 10
+and L = 128 with T = 100, where noise alone blanks a few percent of the
+samples. Their windows stay far below the limit, so the escape never starts
+and the loop runs as it did before the escape existed. The tone trials leave
+the blanker off. Note that at the reset values (W = 0 and L = 0) a window is
+one sample with a limit of 0, so every blanked sample puts the next sample
+into the escape, and the loop follows all but the first sample of each pulse.
+
+Recovery
+^^^^^^^^
+
+Take a band with a steady offset and no noise, where every sample from sample
+s on is blanked. This is the blanker enabled from reset with the offset above
+its threshold, or a DC step above the threshold while the blanker runs. Let
+N = 2^W, M = floor(L x N / 256), T the blank threshold, H the hold-off, and D
+the magnitude of the error x - dc at sample s, the larger of I and Q, in
+sample LSBs. The recovery has three parts:
+
+* the loop holds until the window after the first mostly blanked one begins, at most N + M samples,
+* in the escape the error falls by a factor of (1 - 2^-k) per sample, J = ceil(2^k x ln(D / T)) updates bring it to T or below, and the blanker removes at most H + 1 samples after the last of them (one for the lag of dc, then the hold-off),
+* the escape ends with the first window that is not mostly blanked, at most 2N - M samples after the last blanked sample.
+
+So from sample s on, at most 3N + J + H samples pass before the escape has
+ended, every later sample is passed and the error is T or below. The bound
+holds for k up to 14. With noise on the codes, T in J is replaced by T less
+the largest excursion of the noise.
+
+Pulses that arrive during the escape enter the loop. Take pulses of P samples
+every R samples whose codes lie at most V sample LSBs from the offset, and
+a = 1 - 2^-k. They move the error by at most B_p = V x (1 - a^P) / (1 - a^R),
+so J is computed with T - B_p in place of T, which needs B_p below T. The
+pulses also count in the window that ends the escape, which adds M, so the
+bound becomes 3N + M + J + H samples at the recommended settings, where the
+pulses alone never make a window mostly blanked. After it, only the pulses and their
+hold-off are blanked, and the normal loop removes what is left of B_p.
+
+For example, take k = 10, T = 100 and H = 4, and an I component that steps
+from a settled code of 0 to a steady 7 (D = 112). Then J = ceil(1,024 x
+ln 1.12) = 117. At the reset window (W = 0) the bound is 3 + 117 + 4 = 124
+samples (3.0 us). At W = 10 and L = 128 it is 3,072 + 117 + 4 = 3,193
+samples (78 us). A code stuck at -8 (D = 128) gives J = 253 and bounds of 260
+and 3,329 samples.
+
+With the 10% pulses at code 7 (P = 41, R = 410), k = 10, T = 70, W = 7 and
+L = 128, a step from a settled code of 0 to code -6 (D = 96, V = 208) gives
+a^P = 0.961, a^R = 0.670, B_p = 24.7 and J = ceil(1,024 x ln(96 / (70 -
+B_p))) = 771, so the bound is 384 + 64 + 771 + 4 = 1,223 samples (30 us).
+
 Stuck and saturated bits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -211,6 +323,8 @@ blanked samples stay out of the histogram. The exception exists because a
 strong tone that gets every sample blanked would otherwise leave the
 histogram empty and freeze the AGC at too high a gain. A pulse train of 10%
 duty stays under a limit of 128 (one half), so its pulses never reach the AGC.
+The DC loop applies the same test to decide its escape from blanking, one
+window later.
 
 Each count saturates at 65,535. This matters only for W = 15, where one bin can
 receive 65,536 codes. The published ``hist`` holds until the next window ends
@@ -252,7 +366,7 @@ Counted in core cycles from ``o_smp_valid`` of the sample that ends a window:
      - 0
    * - dc_i, dc_q (dc of the next sample)
      - 2
-   * - hist
+   * - hist, dc_escape
      - BLANK_LAT + 2
    * - agc_word
      - BLANK_LAT + 5
@@ -280,7 +394,7 @@ Configuration and status
      - AGC word while agc_en is 0.
    * - agc_win_log2
      - 4
-     - Histogram window of 2^W samples.
+     - Histogram and DC escape window of 2^W samples.
    * - agc_target
      - 16
      - Target for the count of the upper four bins.
@@ -289,7 +403,7 @@ Configuration and status
      - AGC step per window.
    * - agc_blank_limit
      - 8
-     - Largest blanked share of a window, in 1/256, below which blanked samples are left out.
+     - Largest blanked share of a window, in 1/256, for which blanked samples stay out of the histogram and the DC loop.
    * - stuck_win_log2
      - 4
      - Stuck and saturation window of 2^n samples.
@@ -312,6 +426,9 @@ Configuration and status
    * - saturated
      - 1
      - A code of -8 or +7 was seen in the last stuck window.
+   * - dc_escape
+     - 1
+     - The last histogram window was mostly blanked, so the DC loop takes every sample.
    * - dc_i, dc_q
      - 10 each
      - DC estimates, same scale as the samples.
@@ -328,7 +445,7 @@ while the logic behind it is in reset.
    * - Reset
      - Result
    * - sample alone
-     - The FIFO is reset as a whole and words already in it may still be popped until the core side sees the request. Samples taken until the handshake closes are lost. The core keeps running, SC, DC, histogram and AGC state are kept, and ``o_evt.sample_restart`` pulses once when the FIFO runs again. The lost samples are not counted in SC.
+     - The FIFO is reset as a whole and words already in it may still be popped until the core side sees the request. Samples taken until the handshake closes are lost. The core keeps running, SC, DC, escape, histogram and AGC state are kept, and ``o_evt.sample_restart`` pulses once when the FIFO runs again. The lost samples are not counted in SC.
    * - core alone
      - Every core register clears, SC starts at 0 again and the FIFO is reset as a whole. The first sample after the handshake has SC 0. No sample_restart event.
    * - both
@@ -382,3 +499,13 @@ AGC values for each core-reset epoch.
      - Pulses of 41 samples in every 410 at code 7 on a steady DC offset, with a stand-in blanker that follows the gnl_imit rule (threshold 70, hold-off 4) on the output samples, so the DC estimate must hold through every pulse.
    * - fe_dc_pulses_noise
      - As fe_dc_pulses with noise on the codes and a sample reset in mid-traffic.
+   * - fe_dc_escape_stuck
+     - L1 I pinned at +7 and L5 I at -8 from reset with the blanker on, and again after a core reset. The escape must start, the estimate settle and the blanking stop within the recovery bound.
+   * - fe_dc_escape_step
+     - A DC step of -6 codes on every component just after a pulse, with no pulse inside the escape.
+   * - fe_dc_escape_pulses
+     - The same step under 10%-duty pulses at dc_shift 10 and 11, with a sample reset inside the escape, held to the bound with pulses.
+   * - fe_dc_escape_duty
+     - 10%-duty pulses alone at W = 7 and L = 128, which must never start the escape.
+   * - fe_dc_escape_limit
+     - Windows blanked to exactly the limit, one above and one below it, and L = 0 on L5.

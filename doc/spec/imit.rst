@@ -83,7 +83,7 @@ Notch 0 is the first in the cascade.
 Pulse blanker
 -------------
 
-A sample triggers the blanker when blank_en is 1 and |I| > T or |Q| > T. The
+A sample triggers the blanker when blank_en is 1 and ``|I| > T`` or ``|Q| > T``. The
 magnitude is exact, so -512 always triggers. A sample is blanked if it
 triggers, or if any of the H samples before it triggered. In the RTL a counter
 is loaded with H on a trigger and counts down on each later sample that does

@@ -2,7 +2,7 @@ Loop engine (gnl_loop)
 ======================
 
 gnl_loop closes the carrier and code loops of every tracking channel. It is a
-small programmable engine: a sequencer walks a hand-written table of
+small programmable engine: a sequencer walks a table of
 micro-operations, one per cycle, on a 48-bit fixed-point datapath with a
 pipelined multiplier, a CORDIC unit, an iterative divider and a base-2
 logarithm. Each channel keeps 48 state words of 48 bits in a one-port RAM.
@@ -34,9 +34,11 @@ Interfaces
    * - ``i_lcfg_we``, ``i_lcfg_ch``, ``i_lcfg``
      - in
      - Loop configuration (``loop_cfg_t``) of one channel. Always accepted.
-   * - ``i_reinit_valid``, ``i_reinit_ch``, ``i_reinit_gen``, ``i_reinit_nco``
+   * - ``i_reinit_valid``, ``i_reinit_ch``, ``i_reinit_gen``, ``i_reinit_nco``, ``i_reinit_keep``
      - in
-     - Sent by gnl_time on every NCO commit, start and disable. Always accepted.
+     - Sent by gnl_time on every NCO commit, start and disable, and with
+       ``i_reinit_keep`` set on every configuration commit (see Keep reinit).
+       Always accepted.
    * - ``i_ho_valid``, ``i_ho``, ``o_ho_ready``
      - in
      - Verified peak from gnl_det (``handoff_t``).
@@ -55,6 +57,12 @@ Interfaces
    * - ``i_stat_req``, ``i_stat_ch``, ``o_stat_valid``, ``o_stat``
      - in/out
      - Status read of one channel (``ch_status_t``).
+   * - ``i_sec_code``, ``i_sec_len``
+     - in
+     - E1-C secondary code and its length, from ``E1_SEC_CODE`` and ``E1_SEC_LEN``.
+   * - ``i_jump_limit``
+     - in
+     - Limit of the half-chip move counter, from ``E1_JUMP_LIMIT``.
 
 ``o_dump_ready``, ``o_ho_ready`` and ``o_seed_ready`` depend on the matching
 valid in the same cycle. ``o_upd`` and ``o_start`` are held until their ready
@@ -63,16 +71,81 @@ is seen. Two fields were added to gnl_pkg for this unit:
 
 Channels ``0`` to ``NUM_L1_CH - 1`` are L1 and the rest are L5 (band 1).
 
+E1 channels
+-----------
+
+A dump whose ``sig`` is SIG_E1B or SIG_E1C comes from an L1 channel that
+tracks Galileo E1, and the update program takes the signal type from the
+dump, so no configuration field is needed. An E1 channel dumps every 1,023
+chips, four times per 4 ms code, and ``dump.quarter`` says which quarter of
+the code the dump covers. The carrier loop is the L1 loop. The code loop is
+early minus late on taps 2 and 4, carrier-aided as on C/A and normalized so
+that ``D`` is the code error with unit slope as on C/A. Its noise constant and
+its discriminator scale are E1's own (see Galileo E1 updates). On E1-B the
+data symbols last 4 ms and start at quarter 0, so symbol timing needs no
+search. On E1-C the loop sums the four dumps of
+each code period, finds the phase of the secondary code (``i_sec_code``,
+``i_sec_len``) in the signs of those sums, and then wipes it off. Lock and
+C/N0 blocks hold whole symbols or whole secondary chips.
+
+The secondary chip of a dump's code period is ``(dump.sec_count + off) mod
+i_sec_len`` for an offset ``off`` that the search finds. From then on every
+update of the channel carries ``sec_known = 1`` and ``sec_offset = off``, and
+gnl_trk uses them for the measurement records. Every other update carries
+zeros. An offset is the same for every dump of a run, so a dropped update
+loses nothing.
+
+Half-chip moves (bump-jumping) protect an E1 channel from a side peak of the
+BOC correlation. The counter ``bump`` of a channel steps once per 20 ms block
+while ``locked(c)``, on the block's sums of ``I^2 + Q^2`` of taps 1 (very
+early), 3 (prompt) and 5 (very late). It goes up when the larger of the very
+early and very late sums exceeds the prompt sum, and down, not below zero,
+otherwise. When it is at or above ``i_jump_limit`` (and the limit is not 0)
+the update of that dump carries ``jump = 1`` with ``jump_dir`` JUMP_EARLY if
+the very early sum is the larger and JUMP_LATE otherwise, and ``bump`` is
+cleared. gnl_trk applies the update at the next dump boundary and moves the
+replica over the interval after it, so the move shows in the dump two after
+the one that asked for it, with ``dump.jump`` set. Only such a reported move
+counts in ``jumps`` (saturating at 65,535) and sets ``jump_dir``, and that
+dump is left out of the DLL term and of every block sum. Moves go to E1
+channels only. The per-block step probabilities, the false-move interval and
+the escape time are given in Half-chip moves below.
+
+A seed never names an E1 channel, because gnl_time refuses it, and hand-offs
+start C/A channels only.
+
+The status program adds these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``jumps``
+     - reported moves since the last reinit, saturating
+   * - ``jump_dir``
+     - direction of the last reported move
+   * - ``bump``
+     - the move counter
+   * - ``sec_known``
+     - the secondary code's phase is known
+   * - ``sec_chip``
+     - secondary chip of the code period of the last dump taken
+
+All five are zero on C/A and L5 channels and after a reinit.
+
 Tasks and ordering
 ------------------
 
 When the engine is idle it picks the next task in this priority order:
 
-1. A reinit. ``i_reinit_*`` writes the generation and the two rates into a
-   small RAM and sets a pending flag for the channel, so any number of reinits
-   can arrive back to back. The lowest pending channel is served first, and
-   for a channel reinitialized twice before it is served only the last values
-   count.
+1. A reinit. A full reinit (``i_reinit_keep`` low) writes the generation and
+   the two rates into a small RAM and sets a pending flag for the channel, so
+   any number of reinits can arrive back to back. A keep reinit sets a flag
+   of its own and leaves the RAM alone. The lowest channel with either flag
+   is served first, its full reinit before its keep, and for a channel
+   reinitialized twice before it is served only the last values count. A
+   full reinit clears a keep of its channel that is still waiting.
 2. A status read. One request may wait. ``i_stat_req`` must not be asserted
    again before ``o_stat_valid``.
 3. A seed request.
@@ -86,7 +159,7 @@ with its old generation, and gnl_trk drops it.
 
 Latency from a request to its output depends on what runs before it. A status
 read waits for any pending reinit and at most one running task (the longest
-is an update of about 850 cycles) and then takes about 60 cycles. A read
+is an update of about 980 cycles) and then takes about 80 cycles. A read
 that meets a reinit of its channel therefore returns the state after it.
 
 Reset
@@ -290,6 +363,46 @@ Channel state
      - ``li``, ``lq``
      - block sums ``si``, ``sq`` at the middle of the block
 
+An E1 channel never uses the bit sync histogram, the half-cycle words or the
+pull-in words, so it keeps its own values there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - E1 name
+     - Contents
+   * - 9, 10
+     - ``s0``, ``s1``
+     - secondary search, candidate offsets in phase and in antiphase
+   * - 11
+     - ``secchip``
+     - secondary chip of the last dump, once the offset is known
+   * - 20
+     - ``bump``
+     - move counter
+   * - 21
+     - ``jumps``
+     - bits 15:0 reported moves, bit 16 direction of the last one
+   * - 22
+     - ``sec``
+     - bit 5 offset known, bits 4:0 offset
+   * - 39
+     - ``scnt``
+     - code periods in the current secondary search, up to 32
+   * - 40, 41
+     - ``bve``, ``bvl``
+     - block sums of ``I^2 + Q^2`` of taps 1 and 5
+   * - 42, 43
+     - ``psi``, ``psq``
+     - prompt sum of the code period in progress
+   * - 44, 45
+     - ``np4``, ``hd4``
+     - block sums of the code periods' power and of ``I^2 - Q^2``
+
+Bits 8:7 of ``sync`` hold the signal type of an E1 channel once its first
+full dump is taken, and are zero on every other channel.
+
 Units and conventions
 ---------------------
 
@@ -301,7 +414,8 @@ tracking streams sit at zero IF, so the carrier rate is the Doppler.
 The prompt is tap 3, early tap 2 and late tap 4. We take a positive prompt
 angle to mean the signal leads the NCO (the rate goes up), and a positive DLL
 discriminator to mean the replica lags (the code rate goes up). The dump's
-``sc`` is taken as the SC of the code epoch that ended the dump.
+``sc`` is taken as the SC of the dump boundary that ended the dump (the
+code epoch on C/A and L5).
 
 Configuration
 -------------
@@ -391,10 +505,18 @@ equals 2, see Carrier modes).
 Stale and partial dumps
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-If ``dump.gen != c.gen`` or ``dump.partial`` is set, nothing changes and no
+The engine keeps two generations per channel, ``c.gen`` from the last reinit
+of either kind and ``base`` from the last full reinit. Only configuration
+commits lie between the two, and they leave the loop state alone, so every
+dump of a generation from ``base`` to ``c.gen`` belongs to the current run. A
+dump is stale when ``(dump.gen - base) mod 16`` exceeds ``(c.gen - base) mod
+16``. After a full reinit the two generations are equal and the test is plain
+equality. Reset sets both to 0.
+
+If the dump is stale or ``dump.partial`` is set, nothing changes and no
 update goes out. The correlation record still goes out, with ``locked(c)`` and
-``c.cn0``. Generations compare for equality, so the 4-bit wrap does not
-matter.
+``c.cn0``. An update always carries the dump's own generation, so gnl_trk
+drops one computed from a dump older than its last commit.
 
 Signal power and amplitude
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -440,11 +562,12 @@ The phase discriminator and the PLL filter run on every update. ``mode``,
 .. code-block:: text
 
    (-, mp) = atan(I[3], Q[3])
-   qs = (I[3] < 0) ? -Q[3] : Q[3]
+   dec = e1 ? c.psi + I[3] : I[3]
+   qs = (dec < 0) ? -Q[3] : Q[3]
    ep = mul(div(qs, c.samp << 1), 20861, 16)
    mode = c.fll & 3;  weak = (c.fll >> 2) & 1;  gone = (c.fll >> 3) & 1
    cnt = (c.fll >> 8) & 31
-   if mode == 1 and g.fll_en == 0:  mode = 0
+   if mode == 1 and (g.fll_en == 0 or e1):  mode = 0
    t1 = gone ? 0 : mul(g.pll_k1, ep, 12)
    t2 = gone ? 0 : mul(g.pll_k2, ep, 12)
    if mode == 2 and weak == 0:  c.acc = c.acc + t2
@@ -453,6 +576,11 @@ The phase discriminator and the PLL filter run on every update. ``mode``,
    r = sat((c.freq >> 8) + t1, 32)
    c.rate = r
    c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
+
+``e1`` is set for a dump of an E1 channel (see Galileo E1 updates), which
+therefore never runs the pull-in step. On E1 the data decision ``dec`` is the
+prompt sum of the code period so far, this dump included, because ``c.psi``
+holds the earlier dumps of the period at this point.
 
 The phase discriminator is the decision-directed ``Q sign(I) / A``. The
 divider returns ``qs / 2A`` in ``2^-16`` units, limited to plus or minus one,
@@ -570,7 +698,7 @@ weak flag and count clear.
 * Wait (0): the PLL acts alone, ``acc`` holds. Ends in lock when the lock
   metric passes the threshold, or after 25 blocks of 20 ms that were not
   weak (500 ms with a signal present) with a return to pull-in at stage 2
-  when ``fll_en`` is set on an L1 channel.
+  when ``fll_en`` is set on a C/A channel.
 * Lock (2): the PLL acts alone and ``acc`` integrates. Ends in wait mode when
   the lock metric falls below half the threshold.
 
@@ -596,7 +724,7 @@ before it is cleared:
        mode = 2
    else if weak == 0:
        cnt = cnt + 1
-       if cnt >= 25 and g.fll_en and band == 0:
+       if cnt >= 25 and g.fll_en and band == 0 and not e1:
            mode = 1;  cnt = 0;  c.fcnt = 192
            c.fcr = c.fdt = c.fsi = c.fsq = c.fpi = c.fpq = 0
    c.fll = mode + (weak << 2) + (gone << 3) + (cnt << 8)
@@ -791,6 +919,453 @@ with job ``c.conf mod 8`` and ``c.conf = 0``. Then
 correlation record goes out with
 ``L`` and ``c.cn0``.
 
+Galileo E1 updates
+~~~~~~~~~~~~~~~~~~
+
+A dump with ``dump.sig`` SIG_E1B or SIG_E1C runs the update program above
+with the changes in this section. We write ``e1`` for such a dump, ``e1c``
+for SIG_E1C, ``q`` for ``dump.quarter``, ``mv`` for ``dump.jump``, ``Ls``
+for ``i_sec_len`` and ``Cs`` for ``i_sec_code``. Stale and partial dumps are
+handled as on C/A. An E1 channel never runs the hand-off, seed or pull-in
+parts of the engine, so it keeps its own values in state words that only
+those parts use on C/A (see Channel state), and a reinit clears them.
+
+Carrier decision. The Costas discriminator needs the sign of the data, and
+a single E1 dump at 30 dB-Hz has an SNR of only 0.66 (see Half-chip moves),
+so its own sign is wrong in about 13% of dumps and the mean slope of
+``Q sign(I)`` falls to 0.75 of its noise-free value. The data symbol (E1-B)
+and the secondary chip (E1-C) hold for a whole code period, so we take the
+sign of the period's prompt sum up to and including the dump. The sum holds
+one to four dumps, and the slope rises to 0.75, 0.89, 0.95 and 0.98 over the
+four quarters (0.89 on average). The noise of ``qs`` stays the same, so the
+discriminator's noise against its slope falls by ``20 log10(0.89 / 0.75)``,
+about 1.5 dB, and the PLL's effective bandwidth comes closer to the
+programmed one. A reported move adds nothing to ``c.psi``, as below, so the
+dump after it decides on a shorter sum.
+
+Noise constant. The signal power step uses ``NZ = 3735270``. A sample
+component and the carrier table give the same factors as on C/A, but the BOC
+replica changes sign in 3/8 of the samples (every mid-chip edge and half of
+the chip edges) against 1/8 on C/A. Drawn at random code phases with the
+weights of gnl_trk at the L1 code rate, the mean of ``h^2`` is 234.6 on C/A
+and 192.0 on E1. The draw's C/A figure sits slightly below the 235.3 of the
+C/A constant, so we apply the ratio of the two draws, 0.81835, to the C/A
+constant rather than use the E1 figure alone. The same ``nz`` serves the weak
+block test.
+
+Code loop. The early and late taps sit at +64/256 and -64/256 chip in normal
+use (see E1 channel configuration). The 4.092 Msps stream is a sum over a quarter
+chip, and the replica's edge weights average the ideal replica over the same
+span, so the correlation that the taps see is the ideal one smoothed by a
+triangle of a quarter chip each side. For BOC(1,1) that peak is 0.75 high,
+crosses zero near a third of a chip and has side peaks of -0.49 of the peak
+at 0.573 chip. Near the tracking point ``pe - pl = K s e`` with ``K = 8.879``
+at +-26/256 chip, where an unfiltered C/A peak at a one-chip spacing gives the
+2 of the C/A code loop. On E1 the discriminator and the code rate are:
+
+.. code-block:: text
+
+   D   = mul(div(pe - pl, s << 3), 14762, 16)        14762 = round(2^17 / K)
+   code = satu((aid + c.cbase) + ((gone or mv) ? 0 : mul(g.dll_k1, D, 8)), 32)
+   c.dlld = D
+
+The constant is fixed at the ``K`` of +-26/256, so at any other spacing ``D``
+has a slope of ``K / 8.879`` chip per chip, and firmware scales ``dll_k1`` by
+``8.879 / K`` to keep its bandwidth. ``K`` holds for a BOC(1,1) signal and
+depends on the spacing as below. ``dv/bin/e1_loop_figures.py`` computes the
+noise ratio, ``K`` and the move figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Early and late (1/256 chip)
+     - ``K``
+     - ``K`` on E1-B, E1-C
+     - Slope of ``D``
+     - ``dll_k1`` for 1 Hz
+   * - +-13
+     - 5.614
+     - 5.444, 5.788
+     - 0.632
+     - 104
+   * - +-26
+     - 8.879
+     - 8.821, 8.938
+     - 1
+     - 66
+   * - +-38
+     - 9.583
+     - 9.532, 9.633
+     - 1.079
+     - 61
+   * - +-51
+     - 8.186
+     - 8.126, 8.243
+     - 0.922
+     - 72
+   * - +-64
+     - 5.333
+     - 5.439, 5.217
+     - 0.6006
+     - 110
+   * - +-85
+     - 0.194
+     - 0.418, -0.040
+     - 0.022
+     - none
+
+At +-64 early and late sit where the filtered peak already bends towards its
+zero crossing, so ``K`` falls to 5.333, ``D`` has a slope of 0.6006 and
+``dll_k1 = round(66 / 0.6006) = 110`` programs 1.007 Hz. Note that the
+spacing rule accepts +-85, where the filtered peak has flattened into
+its zero crossing and the discriminator has almost no slope. A loop there
+cannot hold the code, so firmware should stay at +-64 or below.
+
+A dump with ``mv`` set that is neither stale nor partial reports a move. It
+counts whatever else the dump does:
+
+.. code-block:: text
+
+   n = c.jumps & 65535
+   c.jumps = min(n + 1, 65535) + (dump.jump_dir << 16)
+
+Symbol timing. On E1 bit sync comes from the quarter index at the first full
+dump. If bit 5 of ``c.sync`` is clear, then
+``c.sync = 32 + (dump.sig << 7) + ((c.bin - q) mod 20)``, and nothing else of
+the bit sync section runs, so ``ph = (c.bin - edge) mod 20`` gives
+``ph mod 4 = q`` from then on. A 20 ms block ends on quarter 3 and holds five
+whole symbols or secondary chips. Bit sync is set by the first full dump
+after a reinit, when every sum is still zero, so nothing is cleared.
+
+Secondary wipe. With ``c.sec`` bit 5 set (the offset is known) an E1-C dump
+has secondary chip ``j = dump.sec_count + (c.sec & 31)``, less ``Ls`` when at
+or above it, and ``Iw, Qw = -I[3], -Q[3]`` when bit ``j`` of ``Cs`` is one.
+``c.secchip = j``. Elsewhere on E1 ``Iw = I[3]`` and ``Qw = Q[3]``.
+
+Block sums. A dump with ``mv`` set adds nothing to ``si``, ``sq``, ``wbp``
+or the sums below (``li`` and ``lq`` are still copied at ``ph == 9``). Every
+other E1 dump adds
+
+.. code-block:: text
+
+   c.psi = c.psi + I[3];  c.psq = c.psq + Q[3]
+   c.bve = c.bve + (mul(I[1], I[1], 0) + mul(Q[1], Q[1], 0))
+   c.bvl = c.bvl + (mul(I[5], I[5], 0) + mul(Q[5], Q[5], 0))
+
+and at the end of every code period (``q == 3``), after those and whether or
+not the dump reports a move:
+
+.. code-block:: text
+
+   pi = c.psi >> 4;  pq = c.psq >> 4
+   c.np4 = c.np4 + (mul(pi, pi, 0) + mul(pq, pq, 0))
+   c.hd4 = c.hd4 + (mul(pi, pi, 0) - mul(pq, pq, 0))
+
+Block end. E1-C with ``c.sec`` bit 5 set keeps the C/A block end, because its
+wiped prompt is coherent over the whole block. Every other E1 block combines
+its five code periods non-coherently, and its ``npk`` and ``lk`` replace
+those of C/A:
+
+.. code-block:: text
+
+   wb  = c.wbp >> 8
+   n4  = div(c.np4, wb << 2)                  NP / 4 of the code periods
+   npk = max(mul(n4, 83012, 16) - 17476, 0)   mapped onto NP / 20
+   lk  = div(c.hd4, c.np4)                    cos 2 phi in 2^-16 units
+
+With ``g`` the SNR of one dump, the code periods' ratio has the mean
+``NP4 = (4g + 1) / (g + 1)`` and twenty dumps' ``NP20 = (20g + 1) / (g + 1)``,
+so ``NP20 = 1 + (19 / 3) (NP4 - 1)``. ``83012`` and ``17476`` are
+``round(2^16 76 / 60)`` and ``round(2^16 16 / 60)``, and the C/A lines that
+follow then estimate the same ``g``. The floor at 0 keeps ``c.mu`` from
+turning negative on noise. ``c.mu``, ``c.cn0``, the lock metric, the weak
+test and the carrier modes are those of C/A, except that an E1 channel never
+returns to pull-in. The move counter steps after the carrier mode, with
+``L`` the new ``locked(c)`` and ``lim = i_jump_limit``:
+
+.. code-block:: text
+
+   jmp = 0;  dir = JUMP_EARLY
+   if L:
+       up = max(c.bve, c.bvl) > c.wbp
+       c.bump = up ? min(c.bump + 1, 15) : max(c.bump - 1, 0)
+       if lim != 0 and c.bump >= lim:
+           jmp = 1;  dir = (c.bve > c.bvl) ? JUMP_EARLY : JUMP_LATE;  c.bump = 0
+   c.bve = c.bvl = c.np4 = c.hd4 = 0
+
+Secondary search. An E1-C dump with ``q == 3`` and ``Ls >= 2`` whose
+``c.sec`` bit 5 is clear then takes one step with the period's sign
+``b = (c.psi < 0)`` and ``k = dump.sec_count``. Offsets are candidates in two
+masks, ``c.s0`` for a prompt in phase with the code and ``c.s1`` for one in
+antiphase, and ``c.scnt`` counts the code periods of the current search:
+
+.. code-block:: text
+
+   mask = (1 << Ls) - 1
+   cd   = Cs & mask
+   m    = ((cd >> k) | (cd << (Ls - k))) & mask      bit o: code chip (k + o) mod Ls
+   a    = b ? m : mask - m
+   if c.scnt == 0:  c.s0 = mask;  c.s1 = mask
+   c.s0 = c.s0 & a;  c.s1 = c.s1 & (mask - a)
+   c.scnt = min(c.scnt + 1, 32)
+   x = c.s0 | c.s1;  o = log2(x) >> 16
+   if x == 0:  c.scnt = 0
+   else if c.scnt == 32 and ph == 19 and x == 1 << o:  c.sec = 32 + o
+
+Then, on every E1 dump with ``q == 3``, ``c.psi = c.psq = 0``. A candidate
+survives only while every period sign agrees with the code at its offset, so
+an error empties both masks and the search starts again. The secondary code
+of E1-C (25 chips) differs from each of its rotations in at least 11 signs,
+so only the true offset survives a search of 32 periods, and noise alone
+leaves exactly one of the 50 candidates in about one search in 10^8. The
+offset is taken at a block end, so the first block that is wiped starts
+after it. With a clean signal sync comes at the first block end after 32 full
+code periods, 128 to 144 ms after the first full dump. An ``Ls`` below 2
+means no secondary code, and ``c.sec`` stays 0.
+
+Update. On E1 the update goes out at this point, after the block end, with
+``jump = jmp``, ``jump_dir = dir``, ``sec_known = (c.sec >> 5) & 1`` and
+``sec_offset = c.sec & 31``. The half-cycle check does not run on E1, and the
+alpha trackers, the sidelobe check and the bookkeeping follow as on C/A.
+
+Half-chip moves
+~~~~~~~~~~~~~~~
+
+We derive the counter's figures for an E1-C (CBOC) signal of the given C/N0
+at the antenna, with the correlation above and the tap noise of the BOC
+replica, which is correlated between taps as the replica's own correlation.
+The requantizer's loss is left out. A tap then has an SNR of
+``C/N0 T R(tau)^2 / 0.75`` per millisecond, ``R`` being the peak above
+(0.703 high for CBOC against the BOC replica). At 30 dB-Hz on the main peak
+``P`` has 0.66 per millisecond and each very early or very late tap about
+0.17, and a block steps up when the larger of two noisy sums of 20 such
+values beats the prompt's. On a side peak the DLL settles where early minus
+late crosses zero beyond the side peak, 0.576 chip from the main peak, and
+the very early tap then sits 0.076 chip from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Up-probability per block, main peak, 30 dB-Hz
+     - 0.126
+   * - Up-probability per block, side peak, 35 dB-Hz
+     - 0.997
+   * - Mean locked blocks from 0 to the limit of 6, main peak, 30 dB-Hz
+     - 175,000 (about one hour in lock)
+   * - Mean locked blocks from 0 to the limit of 6, side peak, 35 dB-Hz
+     - 6.03
+   * - Locked blocks from 0 to the limit, side peak, 35 dB-Hz, 1 in 10^4 more than
+     - 10
+
+The up-probabilities come from 400,000 simulated blocks each, with a
+standard error below 0.0006, and the passage times from the counter's
+Markov chain (up with probability ``p``, down or held at 0 otherwise). Both
+count locked block ends only, because the counter holds in a block that ends
+without lock. The escape time is therefore given in locked blocks, and the
+first locked block end already steps. On a side peak that keeps its lock the
+request comes with the sixth locked block end, 100 ms after the first, in
+most runs, and with the tenth (180 ms after the first) in all but one run in
+10^4. The move lands in the dump two after the request and puts the replica
+0.076 chip from the main peak, inside the discriminator's linear range
+(about 0.15 chip). At 35 dB-Hz a side peak's prompt is about 6 dB below the
+main peak's, so a channel there can lose its lock for a few blocks, which
+lengthens the escape in milliseconds by those blocks.
+
+These figures hold for the +-26/256 pair of the loop tests. At the
+recommended +-64/256 the side-peak lock point moves out to 0.626 chip, so the
+very early tap sits 0.126 chip from the main peak. The up-probability on the
+side peak at 35 dB-Hz falls to 0.976, the mean escape to 6.27 locked blocks
+and the 1 in 10^4 bound to 12 locked blocks. The move then lands 0.126 chip
+from the main peak, inside the linear range of the wider pair (0.13 chip)
+and well inside the main peak's pull-in, which reaches 0.5 chip. The loop
+tests hold the side peak at +-26/256 only, so these +-64/256 figures come
+from ``dv/bin/e1_loop_figures.py`` alone.
+
+E1 channel configuration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset loop configuration is set for C/A, and an E1 channel needs its own.
+We recommend the values below, which the host writes before the start (the
+register words are in the interface specification).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - E1
+     - L1 reset
+   * - early and late taps
+     - +64, -64
+     - +128, -128 (refused on E1)
+   * - ``pll_k1``, ``pll_k2``
+     - 3211, 7684 (16 Hz)
+     - 3612, 9725 (18 Hz)
+   * - ``dll_k1``
+     - 110 (1.007 Hz at +-64)
+     - 66
+   * - ``lock_thresh``
+     - 22938 (0.35)
+     - 32768 (0.5)
+   * - ``fll_en``
+     - 0
+     - 1
+   * - ``fll_k1``, ``alpha_log2``
+     - 1312, 5
+     - 1312, 5
+
+Taps. At +-64/256 early and late lie exactly two samples apart, so each
+sample meets the same stretch of the BOC waveform in both taps and the zero
+of early minus late stays on the peak wherever the sample grid falls on the
+chips. A narrower pair settles off the peak by an amount that depends on the
+grid phase (up to 0.030 chip at +-26, as ``make test-track_e1_30dbhz``
+prints it), and a channel with little code Doppler keeps the same grid phase
+for seconds and follows that bias. The
+price is noise. The textbook BOC(1,1) jitter at an early-minus-late spacing
+``D`` grows with ``(D / 3) (1 + 2 / (T C/N0 (2 - 3 D)))``, which gives 0.0204
+chip at 0.5 chip, 1 Hz and 30 dB-Hz, against 0.0091 chip at 0.2 chip. Both
+are far inside the 0.05 chip target. ``dll_k1`` follows from the table in
+Galileo E1 updates.
+
+Carrier loop. At 30 dB-Hz an E1 prompt has an SNR of 0.66 per dump, which is
+1.8 dB below a C/A prompt, so the PLL runs near its threshold. The thermal
+phase jitter ``sigma^2 = Bn / C (1 + 1 / (2 T C))`` with ``C = 660`` Hz is 12.6
+degrees at 18 Hz and 11.8 degrees at 16 Hz. The channel also starts with
+``acc = 0``, and ``acc`` integrates only in lock, so until the third
+integrator has learned the Doppler rate the loop lags a 20 Hz/s ramp by
+``20 / (pll_k2 1000 / (16 R))`` cycles, where ``R = 2^32 / 4.092e6`` rate
+units per hertz. That is 0.035 cycle at 18 Hz, 0.044 at 16 Hz and 0.078 at
+12 Hz, and the lag lowers the lock metric too. A narrower loop trades
+noise for this lag, and between 14 and 18 Hz the two balance. At 12 Hz with
+the reset threshold, 26 of 240 runs never reached lock and every one of them
+slipped (with the single-dump decision described in Galileo E1 updates).
+
+Lock threshold. Outside the E1-C pilot, an E1 block's lock metric is
+non-coherent over five code periods. At 30 dB-Hz it has a mean of 0.71 at no
+phase error and 0.62 at 15 degrees, with a standard deviation of about 0.2
+per block. The metric filter reaches 0.5 only after about six blocks
+(120 ms), during which the ramp lag builds, and 0.35 after three. Lock at
+0.35 starts ``acc`` about 60 ms after the start, and the drop point of
+0.175 lies four standard deviations of the filtered metric below its mean.
+The weak test and the coasting that follows two weak blocks do not depend on
+the threshold. The low threshold costs false locks on noise, as the next
+section shows.
+
+The table gives carrier slips of 800 ms runs at 30 dB-Hz under a 20 Hz/s
+ramp, started at the true phase and rates as in the tracking target, on the
+model with model-made CBOC dumps. A run slips when its carrier phase error
+moves half a cycle from the start. We state a slip rate of 0.42% of such runs
+for the E1 configuration, and ``loop_e1_slip_30`` holds its 480 runs to it.
+At that rate the twelve runs of the tracking target all come through without
+a slip with a probability of ``0.9958^12``, about 0.95.
+The rows with the reset loop come from the same generator
+(``gen_loop.py e1_slip --loop reset --spacing 26`` or ``64``,
+``--model-runs 480 --seed 301``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Runs
+     - Slips
+   * - E1 configuration (``make test-loop_e1_slip_30``)
+     - 480
+     - 1
+   * - L1 reset loop, +-26/256
+     - 480
+     - 1
+   * - L1 reset loop, +-64/256 and ``dll_k1 = 110``
+     - 480
+     - 2
+
+The data decision of Galileo E1 updates does most of the work. With the
+single dump's own sign as the decision, the same kinds of runs slipped in
+3.5% (reset loop, +-26/256) and 1.7% (E1 configuration), most of them 150 to
+300 ms after the start, while ``acc`` was still learning the ramp. With the
+period's sum, 480 runs cannot tell the E1 loop words from the reset ones, and
+we keep the E1 words for the earlier lock and the lower phase noise argued
+above. The RMS code error after 500 ms is 0.0182 chip in
+``loop_e1_slip_30``, 0.87 times the textbook figure (0.0208 chip) at the
+1.038 Hz that ``loop_e1_bn_30`` measures.
+
+False lock on noise
+~~~~~~~~~~~~~~~~~~~
+
+Without a signal the prompt sums of the code periods are circular Gaussian
+whatever the carrier loop does (on noise the E1-C secondary search almost
+never finds an offset), so ``(lk + 1) / 2`` follows a Beta(5/2, 5/2) distribution (two
+chi-square sums of five degrees each). ``lk`` then has a mean of 0 and a
+deviation of 0.41, and the filtered metric a deviation of 0.154. We treat the
+filtered metric and the carrier mode as one Markov chain over 20 ms blocks,
+which ``dv/bin/e1_loop_figures.py --noise-lock`` solves on cells of 1/800. The
+filtered metric lies above 0.35 in 1.0% of blocks, but a channel that has
+declared lock keeps it until the metric falls below 0.175, so a channel
+without a signal reports lock in 2.0% of its blocks. A false lock starts once
+in 168 blocks (every 3.4 s) and lasts 3.4 blocks (69 ms) on average, one in
+100 lasts 11 blocks or more and one in 10^4 21 or more. The L1 reset threshold
+of 0.5 gives one false lock in 6,160 blocks (about two minutes).
+
+The measured columns come from the bit-exact model on noise-only E1-B and
+E1-C dumps with the E1 configuration, the reset column with only
+``lock_thresh`` changed. Eight runs of 250 s (99,920 blocks after the first
+200 ms of each) and eight of 500 s (199,920 blocks) were played by
+``gen_loop.py e1_falselock --ms 20 --model-runs 8 --settle 200`` with
+``--model-ms 250000 --seed 401`` and ``--loop reset --model-ms 500000
+--seed 402``. ``make test-loop_e1_falselock`` holds the E1 figures on four
+channels of 2 s through the engine and eight runs of 50 s on the model
+(20,280 blocks), which gives bounds of 35% on the lock fraction and 30% on
+the false locks at 99.9%. It measured 1.81% of blocks in lock and 104 false
+locks (1 in 195 blocks) of 3.5 blocks on average, against 1.32% to 2.76%
+and 86 to 158.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 0.35, computed
+     - 0.35, measured
+     - 0.5, computed
+     - 0.5, measured
+   * - Blocks with the filtered metric above the threshold
+     - 1.00%
+     - 0.94%
+     - 0.020%
+     - 0.021%
+   * - Blocks in lock
+     - 2.04%
+     - 2.00%
+     - 0.054%
+     - 0.057%
+   * - False locks
+     - 1 in 168 blocks
+     - 582, 1 in 172 blocks
+     - 1 in 6,160 blocks
+     - 35, 1 in 5,710 blocks
+   * - Mean false lock
+     - 3.43 blocks
+     - 3.44 blocks
+     - 3.31 blocks
+     - 3.26 blocks
+
+This is a weakness of the receiver with the recommended configuration, not a
+fault of the engine, which does what this page specifies. Firmware has to
+allow for it. An E1 channel whose signal is blocked, or that was started
+where there is none, reports lock for about 70 ms every few seconds, with a
+C/N0 that stayed below 22 dB-Hz in every false lock of the test. ``locked`` alone is therefore no
+proof of a signal on E1. Firmware should also ask for a C/N0 above about
+25 dB-Hz, or for a lock held longer than 500 ms. Each false lock also lets
+``acc`` integrate the phase error of noise, and ``acc`` keeps its value when
+the lock drops, so a channel left on noise gathers a false Doppler rate and
+its carrier runs away. After 250 s on noise the eight E1 runs above held
+rates of 6 to 50 Hz/s (35 Hz/s RMS) and carrier offsets of 0.2 to 9.9 kHz
+(6.4 kHz RMS), and each had asked for 14 to 23 half-chip moves.
+With the reset threshold the eight runs of 500 s held 0 to 10 Hz/s (6.0 Hz/s
+RMS) and 0.02 to 3.8 kHz (1.9 kHz RMS), so the higher threshold slows the
+run-away but does not remove it. Firmware should therefore stop or restart
+an E1 channel that has shown no C/N0 above its floor for a few seconds,
+rather than leave it coasting.
+
 Reinit program
 --------------
 
@@ -811,6 +1386,39 @@ So a start that follows a hand-off arms the confirmation, and a start that
 follows a seed keeps the seeded bit sync and edge. Any other reinit clears
 both. During the reset sweep ``gen``, ``rc`` and ``kc`` are 0 and ``sync``,
 ``conf`` and ``fll`` are cleared. The phases of ``i_reinit_nco`` are not used.
+
+Keep reinit
+~~~~~~~~~~~
+
+A configuration commit changes taps, loop gains and record options, but the
+rates and the signal stay, so the loop carries on where it was. gnl_time sends
+a keep reinit (``i_reinit_keep`` set, ``i_reinit_nco`` zero) in the first
+cycle it offers the commit to gnl_trk, as it sends the full reinit of an NCO
+commit. The keep program only sets ``c.gen = gen``. Filters, lock, C/N0, bit
+sync, the E1 secondary offset and the move counter all carry over, and the
+new gains apply from the next dump (see Configuration). Elsewhere on this page
+a reinit means a full reinit.
+
+The commit applies at the channel's next dump boundary, so dumps of the old
+generation still reach the engine after the keep: the one that ends at that
+boundary, and one that may still wait in gnl_trk's dump FIFO. Under the rule
+of Stale and partial dumps both are current, so the position in the bit and
+the block sums stay aligned with the signal. Their updates carry the old
+generation and gnl_trk drops them, which leaves the NCO on its rates for the
+two intervals after the boundary, and a move requested in one of them is lost
+with it. The first dump of the new generation closes the loop again.
+
+For example, a channel at generation 6 takes a configuration commit with
+generation 7. ``c.gen`` becomes 7 and ``base`` stays 6, so the two dumps of
+generation 6 still due update the state as usual. Their updates go out with
+generation 6 and are dropped, and the update of the first dump of generation
+7 is applied.
+
+A full reinit that arrives while a keep of its channel waits replaces it,
+because its generation is newer. A keep that arrives while a full reinit
+waits leaves that in place. The engine runs the full reinit first and the
+keep after it, so the channel starts from the full reinit's rates with the
+keep's generation, and ``base`` is the full reinit's generation.
 
 Hand-off program
 ----------------
@@ -869,9 +1477,10 @@ L5 code phase at the L1 epoch, ``|bias|`` below 5115 chips):
 
    r5 = mul(c.rate, 320728077, 31)              23/154 of the L1 rate
    a5 = mul(r5, 1195121335, 37);  k5 = 2^31 + a5
-   E  = satu((sc mod 2^48) - c.lastsc, 28)      difference wraps at 48 bits
+   h  = c.lastsc mod 4                          0, or 2 after a split L1 epoch
+   E  = satu((sc mod 2^48) - (c.lastsc - h), 28)    difference wraps at 48 bits
    j1 = mul(E >> 3, 859833141, 42) + 4
-   N0 = (((mul(j1, 10230, 0) << 16) - bias) << 1) - mul(c.lastfrac, 20, 16)
+   N0 = ((((mul(j1, 10230, 0) << 16) - bias) << 1) - mul(c.lastfrac, 20, 16)) + (h << 15)
    X  = N0 - mul(N0 >> 16, a5, 15)
    ns = ((X + 131071) >> 17) << 1
    dl = (ns << 16) - X
@@ -883,9 +1492,29 @@ L5 code phase at the L1 epoch, ``|bias|`` below 5115 chips):
 the sample rate by 1/5. ``dump.sc`` is the first sample after the L1 epoch and
 ``lastfrac`` its code fraction, below the code rate (under ``2^31``), so the
 epoch itself lay ``4 lastfrac / 2^32`` L1 samples, or ``20 lastfrac / 2^32``
-L5 samples, earlier. ``N0`` counts L5 samples times ``2^16`` from
-``lastsc``. The start lies on an L5 pair (a multiple of 4 SC)
-with the code at chip 0 and less than one chip of fraction.
+L5 samples, earlier. When the epoch falls inside an L1 pair, ``lastsc`` is
+that pair's second sample, which is 2 mod 4 and so halfway through an L5
+pair. We count from the L5 pair boundary at or before the dump,
+``lastsc - h``, which lies ``h / 2`` L5 samples before ``lastsc``. ``N0``
+counts L5 samples times ``2^16`` from that boundary to the L5 epoch at the
+nominal code rate, and ``X`` the same at the seeded rate. ``ns`` rounds
+``X`` up to whole L5 pairs, so ``start_sc`` is the first L5 pair boundary (a
+multiple of 4 SC) at or after the epoch, with the code at chip 0 and less
+than one chip of fraction.
+
+The seed must meet this bound. Take the L1 channel's code phase at
+``lastsc`` and its carrier rate as exact, the L5 Doppler as 115/154 of the
+L1 Doppler and the L5 code phase at the L1 epoch as ``bias``. Then the
+start's code phase (chip 0 plus ``code_frac`` at ``start_sc``) must lie
+within 0.02 L5 chip of the true L5 phase at ``start_sc``, for any ``E``
+below 40,920,000 (one second). The arithmetic alone stays below 0.0001 chip
+for a seed a few milliseconds after the dump and below 0.005 chip at one
+second (``loop_seed_split`` measured 0.00455), because the first-order rate
+correction in ``X`` and the truncation of ``a5`` grow with the elapsed time.
+An error of the L1 replica adds ten times itself in L5 chips. The bound
+keeps the L5 replica close to the peak, so the channel tracks from its first
+dump on the reset gains. A start one L5 sample away from this one is half a
+chip off, at the edge of the discriminator's linear range.
 
 The NH phase comes from the L1 bit edge. With ``u = (c.bin - edge) mod 20``,
 ``x = u + j1 + 1`` and ``nh = x - 20 mul(x, 52429, 20)`` (that is ``x mod
@@ -925,43 +1554,70 @@ Status program
 ``mp_asym`` is late minus early amplitude. A reflection, which arrives late,
 makes it positive. With ``EN_MPMON = 0`` the outer amplitudes stay zero.
 
+On a channel whose ``sync`` bits 8:7 are not zero (an E1 channel after its
+first full dump) the E1 fields are ``jumps = c.jumps & 65535``,
+``jump_dir = (c.jumps >> 16) & 1``, ``bump = c.bump``,
+``sec_known = (c.sec >> 5) & 1`` and ``sec_chip = c.secchip``. On every
+other channel they are zero.
+
 Cycles
 ------
 
-The update program has 540 entries, with branches that skip the block end,
-the bit and NH sync search, the pull-in step and the outer taps. Within each
-commented group of the table the entries are ordered so that independent
-operations fill the latency of the one before, because every dependent ALU
-operation otherwise waits four cycles for its operand. The interval between
-dumps taken back to back, measured in the testbench with the stimulus of the
-named tests:
+The table is written as assembler source (``rtl/loop/gnl_loop_ucode.uasm``),
+one micro-operation a line in program order, with a label on every branch
+target and task entry point. ``make ucode`` runs ``dv/bin/gen_ucode.py``,
+which gives the entries their addresses and writes the table
+(``gnl_loop_ucode.sv``) and the entry points (``gnl_loop_ucode_pkg.sv``).
+Entries can therefore be inserted anywhere without renumbering, and
+``make lint`` fails when the committed table differs from the assembler's
+output.
+
+The update program has 779 entries, with branches that skip the block end,
+the bit and NH sync search, the pull-in step and the outer taps, and that
+take an E1 dump through its own sections. Within each commented group of the
+table the entries are ordered so that independent operations fill the
+latency of the one before, because every dependent ALU operation otherwise
+waits four cycles for its operand. The table has room for 2,048 entries
+(``PC_W = 11``). The interval between dumps taken back to back, measured in
+the testbench with the stimulus of the named tests:
 
 .. list-table::
    :header-rows: 1
 
-   * - Build and test
+   * - Build and stimulus
      - Mean
      - Max
      - Budget
    * - Full build, ``loop_track`` (40 dB-Hz, 1,500 dumps)
-     - 554
-     - 837
+     - 569
+     - 860
      - 6,800
    * - Full build, ``loop_track_bp`` (40% backpressure on ``o_upd``, 400 dumps)
-     - 534
-     - 727
+     - 550
+     - 750
      - 6,800
    * - ``EN_L5 = 0``, ``EN_MPMON = 0``, ``loop_track_l1only`` (600 dumps)
-     - 503
-     - 795
+     - 519
+     - 818
+     - 6,800
+   * - Full build at the shipped size, ``loop_e1_mix`` (16 C/A, 16 E1-B, 16 E1-C and 24 L5 channels, 40 dB-Hz, 28,800 dumps)
+     - 598
+     - 976
+     - 6,800
+   * - Full build, ``loop_e1_track`` (C/A, E1-B, E1-C and L5 channels, 6,000 dumps)
+     - 603
+     - 976
      - 6,800
 
-The longest update is a dump in pull-in mode that ends both an 8 ms FLL block
-and a 20 ms block. It runs all five divisions of the update and the CORDIC
-twice. The back-to-back stimulus above does not contain it, and a cycle
-trace of the ``loop_fll_pullin`` stimulus in the same testbench, outside the
-suite, put it at 845 cycles. 72 channels at 845 cycles use about 61,000 of
-the 491,040 cycles in a millisecond.
+With E1 channels the longest update is an E1-C dump that ends a block and
+takes the secondary offset, which runs the E1 block end, the move counter and
+the whole search. Among C/A updates the longest is a dump in pull-in mode
+that ends both an 8 ms FLL block and a 20 ms block. It runs all five
+divisions of the update and the CORDIC twice, and a cycle trace of the
+``loop_fll_pullin`` stimulus put it at 845 cycles before the E1 sections were
+added, which cost a C/A update 5 to 13 cycles. The E1 data decision costs
+every update about 10 cycles more. 72 channels at 976 cycles use about
+70,300 of the 491,040 cycles in a millisecond.
 
 Verification
 ------------
@@ -987,6 +1643,11 @@ floating-point expectations.
      - the ``EN_L5 = 0``, ``EN_MPMON = 0`` build
    * - ``loop_gen``
      - stale generations dropped, the partial dump skipped, the 4-bit wrap
+   * - ``loop_keep``
+     - keep reinits on C/A, E1-B, E1-C and L5 channels that track, with the
+       status unchanged across each, old-generation dumps still taken, a full
+       reinit waiting beside a keep, a keep replaced by a full reinit, and a
+       wrap of the generation
    * - ``loop_handoff``
      - ten hand-offs against floating point (rates, start rule, code and carrier phase)
    * - ``loop_cn0``
@@ -1015,8 +1676,28 @@ floating-point expectations.
      - replicas held 0.5 and 0.75 chip off the peak set the sidelobe flag and 0.25 chip does not
    * - ``loop_seed_l5``
      - seeded L5 starts on a noise-free signal within 0.02 L5 chip of the true phase
+   * - ``loop_seed_split``
+     - eight seeds each from dumps at SC 0 and 2 mod 4, up to one second after the dump, every start on an L5 pair and within 0.02 L5 chip of the signal there
    * - ``loop_l5_nh``
      - a host-started L5 channel finds its NH phase and reports C/N0
+   * - ``loop_e1_track``, ``loop_e1_mix``
+     - C/A, E1-B, E1-C and L5 channels back to back, bit for bit, with the cycles per update (``loop_e1_mix`` at the shipped size)
+   * - ``loop_e1_sec``
+     - the E1-C secondary offset found and wiped, again after NCO commits, for code lengths 25, 32, 1 and 0
+   * - ``loop_e1_symbols``
+     - E1-B symbol timing from the quarter index
+   * - ``loop_e1_jump``
+     - moves requested from either side peak, reported moves counted and left out of the DLL term and the sums, stale and C/A dumps, the limit 0, reinit of the E1 status
+   * - ``loop_e1_escape``
+     - 20 runs started on either side peak at 35 dB-Hz reach the main peak within 10 locked blocks (+-26/256, L1 reset loop)
+   * - ``loop_e1_bump_main30``, ``loop_e1_bump_side35``
+     - the move counter's up-probability per block against 0.126 and 0.997 (+-26/256)
+   * - ``loop_e1_bn_30``, ``loop_e1_bn_35``, ``loop_e1_bn_45``
+     - E1 DLL noise bandwidth within 25% of the programmed value, with the E1 configuration (+-64/256, ``dll_k1 = 110``, 1.007 Hz) and moves off
+   * - ``loop_e1_slip_30``
+     - carrier slips of 480 runs of 800 ms at 30 dB-Hz and 20 Hz/s with the E1 configuration, 16 of them through the engine, against the stated rate
+   * - ``loop_e1_falselock``
+     - E1-B and E1-C channels on noise alone with the E1 configuration, 8,000 dumps through the engine and 400,000 on the model, the blocks in lock and the false locks against False lock on noise
 
 Limits
 ------
@@ -1052,3 +1733,21 @@ Limits
   20 prompt signs at the same position. At 30 dB-Hz about one period in five
   has no sign error, so sync takes about 0.3 s there.
 * NH wipe-off assumes the L5 channel tracks the pilot with its NH20 code.
+* On E1 the noise constant assumes the L1 code rate, so the replica's edges
+  fall uniformly within the samples. The discriminator constant holds the
+  scale of +-26/256 chip, so at any other spacing, the recommended +-64/256
+  included, ``dll_k1`` carries the correction (see Galileo E1 updates).
+* E1 channels run no half-cycle check, so their slip count stays zero.
+* The move counter's figures leave out the requantizer's loss and the code
+  error of the DLL, which at 30 dB-Hz both lower the prompt against the very
+  early and very late taps a little and so raise the up-probability on the
+  main peak.
+* At +-64/256 the code jitter at 30 dB-Hz is about 0.018 chip, which raises
+  the move counter's up-probability on the main peak to about 0.13 and
+  shortens the mean false-move interval to about 130,000 locked blocks
+  (43 minutes). The bandwidth tests therefore run with moves off, because
+  one false move in 100 channel-seconds of the ``loop_e1_bn_30`` stimulus
+  put a half-chip step into the code error and halved the bandwidth that the
+  regression read.
+* A reported move leaves one dump out of a 20 ms block, which lowers that
+  block's C/N0 estimate by about 0.2 dB.

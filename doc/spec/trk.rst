@@ -6,13 +6,19 @@ service takes one channel and one pair of samples of that channel's band, so
 the datapath handles two sample-channels per cycle. A service reads the
 channel's state from a 1R1W RAM, steps the carrier and code NCOs over the two
 samples, wipes off the carrier, correlates both samples against seven code
-taps and writes the state back. When the code wraps at its length (a code
-epoch) the seven tap sums go to gnl_loop as a dump, and any rates waiting in
-the channel's pending configuration take over.
+taps and writes the state back. At every dump boundary (the code epoch, where
+the code wraps at its length, and on an E1 channel also every 1,023 chips)
+the seven tap sums go to gnl_loop as a dump, and any rates waiting in the
+channel's pending configuration take over.
 
 Channels 0 to NUM_L1_CH-1 are L1 channels and take L1 pairs. Channels
 NUM_L1_CH to NUM_L1_CH+NUM_L5_CH-1 are L5 channels and take L5 pairs. With
-EN_L5 = 0 there are no L5 channels and L5 pairs are ignored.
+EN_L5 = 0 there are no L5 channels and L5 pairs are ignored. An L1 channel
+tracks GPS C/A or, with EN_MPMON = 1, Galileo E1-B or E1-C, as its start
+sets it. We call an L1 channel an E1 channel when EN_MPMON = 1 and its
+``cfg.sig`` is SIG_E1B or SIG_E1C. Every other channel is a C/A channel here,
+whatever its ``sig`` holds, and reports SIG_CA in its dumps and measurement
+records (gnl_time never sends such a combination).
 
 Ports
 -----
@@ -42,6 +48,7 @@ o_overrun[band]        out    Pulse when a pair was refused because its ring was
 o_late_upd             out    Pulse when a loop update arrived after its epoch
 o_dump_drop            out    Pulse when a dump was lost because the FIFO was full
 o_ch_enabled           out    One bit per channel
+i_sec_len              in     E1-C secondary code length (``E1_SEC_LEN``), 0 to 32
 =====================  =====  ==================================================
 
 Samples
@@ -110,11 +117,14 @@ The code phase is an integer chip code_chip (0 to code_len-1) and a 32-bit
 fraction code_frac. The code rate is unsigned 32-bit chips per sample times
 2^32, so it is below one chip per sample. The phase belongs to the start of a
 sample's interval, and the sample covers the code from its phase to its phase
-plus the rate. With f0 the fraction at s0 and r the rate we form the sums
+plus the rate. The rate that steps the phase is the applied rate, or over a
+moved interval the applied rate plus or minus JUMP_RATE (see Half-chip
+moves). With f0 the fraction at s0 and r that rate we form the sums
 
 * ``f1 = f0 + r`` (33 bits, the phase of s1 relative to the chip of s0)
 * ``f2 = f0 + 2 * r`` (34 bits)
-* ``f2n = f0 + r + rn`` (34 bits, rn is the candidate new rate below)
+* ``f2n = f0 + r + rn`` (34 bits, rn is the candidate new rate below, with
+  the move of the interval that opens, if any)
 
 All tap positions below are relative to c, the integer chip of s0.
 
@@ -137,6 +147,39 @@ split pair the state after the pair therefore holds f2n, the carrier phase
 f2, ``θ0 + 2 * rate`` and the new rates. The prompt chip advances by
 ``adv = f2n >> 32`` in a split pair and ``f2 >> 32`` otherwise, and
 ``code_chip = c + adv``, less L when that reaches L.
+
+Dump boundaries
+---------------
+
+A channel dumps at every dump boundary. On C/A and L5 channels that is the
+code epoch. An E1 channel (code_len 4,092) also has a boundary where the
+prompt chip reaches 1,023, 2,046 and 3,069, so it dumps every 1,023 chips.
+Everything this page says of an epoch holds at every dump boundary: the split
+and boundary cases, the dump, the commits and updates that apply,
+``ms_count`` and the owed-dump count. Only a code epoch wraps code_chip to 0.
+
+The channel keeps its quarter ``q`` (0 to 3). The next boundary lies at chip
+B, which is 1,023(q + 1) for q = 0, 1 and 2 of an E1 channel and code_len
+otherwise, and the split and boundary cases of Code epochs are tested with
+``c = B - 1`` and ``c = B - 2`` in place of L - 1 and L - 2. At every
+boundary q steps to q + 1 on an E1 channel, and to 0 from 3 or on any other
+channel. With code_len 4,092 the boundary of quarter 3 is the code epoch, and
+quarter q covers chips 1,023q to 1,023q + 1,022. A dump's quarter index is
+the q of the interval its sums cover, so it is 0 on C/A and L5 channels. A
+start puts the channel at chip 0 with q = 0, so its first, partial dump has
+quarter 0. For example, an E1 channel at chip 1,022 with fraction 0.9 and a
+quarter-chip rate splits its pair, dumps with quarter 0 and continues at chip
+1,023 in quarter 1. gnl_time sets code_len to 4,092 on every E1 channel, and
+another length follows the same rules. The quarter length of 1,023 chips is
+the datapath's parameter DUMP_CHIPS, which only the formal proof changes (to
+8, with 31-chip codes). It must be at least 3.
+
+For the secondary code of an E1-C channel we count code periods in
+``sec_count`` (0 to 31). It is 0 after a start and steps at every boundary of
+quarter 3 (the code epoch), to ``sec_count + 1``, or to 0 when that is at or
+above i_sec_len, so it stays 0 when i_sec_len is 0 or 1. It is 0 on every
+other channel. i_sec_len does not change while an E1-C channel is enabled,
+because gnl_time refuses the write.
 
 Chip window and the chip service
 --------------------------------
@@ -182,7 +225,9 @@ chip index is ``P >> 8`` (floor). For each sample
   of the interval past the edge, in 2^-32 chip.
 
 The weight of chip b is x divided by the rate of the sample, which is r for
-s0 and, for s1, rn in a split pair and r otherwise. We keep a normalized
+s0 and, for s1, rn in a split pair and r otherwise. Over a moved interval we
+take the reciprocal of the applied rate, without JUMP_RATE, which changes the
+weight by less than 0.1%. We keep a normalized
 reciprocal of every code rate so that no divide is needed per sample. For a
 rate R above zero, ``e`` is its number of leading zeros (0 to 31),
 ``top = ((R << e) mod 2^32) >> 16`` and ``rec = floor((2^31 - 1) / top)``, a
@@ -204,6 +249,46 @@ has its edge 0.125 chip in, so x = 2^29, xt = 16384, m = 16 and h = 0 if the
 two chips differ. Without the weights, early minus late would stay at zero
 over a range of code phases and the DLL would wander.
 
+E1 replica
+~~~~~~~~~~
+
+On an E1 channel every tap correlates with the BOC(1,1) replica, the chip
+times a square subcarrier of one cycle per chip that is +1 on the first half
+of the chip and -1 on the second (sine phase). We form it at half-chip
+resolution from the tap's position P, whose half-chip index is ``P >> 7``.
+The replica over half-chip j is chip ``j >> 1``, negated when j is odd. A
+subcarrier edge at mid-chip is weighted exactly as a chip edge between
+differing chips. Because a sample spans about a quarter chip, at most one edge
+of either kind lies inside a sample for any tap. The code rate of an E1
+channel, with a move, must therefore stay below half a chip per sample
+(2^31), and an assertion checks it. For each sample, with k as above and
+replica bits in which 1 stands for -1:
+
+* ``h0 = (P(start) >> 7) mod 2`` is 1 when the sample starts on the second
+  half of its chip,
+* an edge lies inside when ``P(end) >> 7 != P(start) >> 7``,
+* the overlap is ``x = ((P(end) mod 128) << 24) | (end mod 2^24)``,
+* the first replica bit is ``a = E[k] XOR h0``,
+* the second is ``b = E[k] XOR 1`` when h0 = 0 (a mid-chip edge) and
+  ``b = E[k+1]`` when h0 = 1 (a chip edge).
+
+m follows from x as for C/A, and h and the factor follow from a and b as for
+C/A. The chip that b is taken from, E[k] or E[k+1], is the one whose valid
+bit counts for b. So a mid-chip edge is always weighted, and a chip edge is
+weighted when the two chips are equal.
+
+For example, at r = 2^30 a prompt sample from chip fraction 0.375 to 0.625
+has P(start) = 96 and P(end) = 160, so the mid-chip edge lies inside, x =
+2^29, m = 16 and h = 0. A sample from 0.875 to 1.125 over two +1 chips has
+h0 = 1, a = 1 and b = 0, so h = 0 again, and over a +1 chip followed by a -1
+chip a and b are both 1 and the factor is -16.
+
+On E1, taps 2, 3 and 4 are early, prompt and late at a narrow spacing (early
+at +13 to +85 and late at -85 to -13, +64 and -64 in normal use), taps 1 and 5
+are very early and very late at +128 and -128, and taps 0 and 6 stay
+multipath monitor taps. gnl_time checks the offsets, and this unit takes
+whatever it is given. There are no E1 channels with EN_MPMON = 0.
+
 Accumulation and dumps
 ----------------------
 
@@ -223,8 +308,13 @@ dump_t field   Value
 ch, band       The channel and its band
 gen            The channel's generation before any commit applied at this epoch
 partial        1 for the first dump after a start
+sig            The channel's signal type (sig_type_e), SIG_CA on every channel but E1
+quarter        The quarter index (see Dump boundaries)
+jump           1 when a half-chip move was applied over this dump's interval
+jump_dir       Its direction (jump_dir_e), JUMP_EARLY when jump is 0
+sec_count      ``sec_count`` of the code period that holds the sums
 sc             SC of the first sample after the epoch (pair SC + H when split, + 2H otherwise)
-ms_count       Number of epochs since the start, 0 for the first dump
+ms_count       Number of dump boundaries since the start, 0 for the first dump
 carr_phase     Carrier phase of the first sample after the epoch
 code_frac      Code fraction of that sample (f1 mod 2^32 when split, f2 mod 2^32 otherwise)
 tap_i, tap_q   The seven dumped sums
@@ -312,7 +402,46 @@ channel (saturating at 3), counting at the event stage of the epoch service,
 taking one off for every stored update and for every non-partial dump that is
 dropped. A stored update that finds two or more owed dumps arrived after its
 epoch, and o_late_upd pulses. Such an update is applied at the next epoch. A
-start or a disable clears the count.
+start or a disable clears the count, and so does the epoch at which a
+configuration or NCO commit applies, whose own dump is not counted. The updates
+still owed then carry the old generation and are never stored, so without
+the clear every later update of the channel would count as late.
+
+Half-chip moves and the secondary phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A loop update can carry a move request (``jump``) with its direction. The
+request is stored, dropped and applied together with its update. The channel
+keeps a move flag and direction for its current interval. At every dump
+boundary the flag is cleared, and it is set again only when the update
+applied at that boundary carries a move, so the interval that opens there is
+moved. Over a moved interval the code rate r is the applied rate plus
+JUMP_RATE (JUMP_EARLY) or minus JUMP_RATE (JUMP_LATE), modulo 2^32, and at the
+next boundary the rate falls back to the applied rate or to whatever a commit
+or update applies there. So a commit, a dropped stale update or a late update
+at either boundary can neither stretch nor repeat a move, and a pending
+CMT_CFG or CMT_NCO at the opening boundary drops the update and its move.
+
+In a split pair the added rate follows the rules of the rates themselves. At
+the opening boundary s0 runs at the old rate and s1 at the moved one (rn
+includes JUMP_RATE), and at the closing boundary s0 still runs at the moved
+rate and s1 at the new one. Over a moved interval of N samples the replica
+moves N x JUMP_RATE / 2^32 chip further than at the applied rate. An L1
+interval of 1,023 chips has N = 4,092 at zero Doppler, which gives 0.5000005
+chip, and the Doppler range changes N by at most one sample, so the move is
+half a chip to within 0.0003 chip. The dump of that interval has ``jump``
+set with the direction, and a measurement record inside the interval shows
+the code rate with the move. A start clears the flag.
+
+gnl_loop sends moves for E1 channels only. A move on any other channel is a
+protocol error that an assertion catches, and the unit would apply it as on
+E1.
+
+An update also carries the loop's knowledge of the secondary code phase,
+``sec_known`` and ``sec_offset``. Both are stored and applied with the update,
+and a start clears them. A dropped update leaves the values before it. The
+secondary chip of a code period is ``sec_count + sec_offset``, less
+i_sec_len when the sum is at or above i_sec_len, taken modulo 32.
 
 Measurement epochs
 ------------------
@@ -323,9 +452,14 @@ bands have a pair there. Every channel that is enabled in its service of that
 pair, or starts on it, writes one meas_t through o_meas_valid three cycles
 after issue. The record holds the state at the first sample of the pair
 (code_chip, code_frac, carr_phase, carr_cycles, carr_rate, code_rate,
-ms_count) and the channel's gen. A channel disabled in that service still
-writes. o_meas_done pulses once both bands' passes for the epoch have written
-(L1 only with EN_L5 = 0). Dropping i_meas_arm clears the epoch.
+ms_count), the channel's gen and signal type, and, on an E1-C channel whose
+last applied update had ``sec_known`` set, ``sec_known`` and the secondary
+chip of the code period holding that sample in ``sec_chip`` (both 0
+otherwise). On an E1 channel code_chip is the chip within the 4,092-chip code,
+ms_count counts dump boundaries, and code_rate is r, so it includes a move in
+progress. A channel disabled in that service still writes. o_meas_done
+pulses once both bands' passes for the epoch have written (L1 only with
+EN_L5 = 0). Dropping i_meas_arm clears the epoch.
 
 When a band's ring is full as its epoch pair lands, the pair is refused like
 any other (see Scheduler), no channel of that band writes, and the epoch is
@@ -377,8 +511,10 @@ Configuration and status fields
 -------------------------------
 
 chan_cfg_t carries tap_off[7], code_len (added for this unit, the channel's
-code length in chips), rec_corr and rec_meas. gnl_trk uses tap_off and
-code_len, and carries the two record flags for gnl_time. nco_set_t gives
+code length in chips), sig (the signal type, SIG_CA on L5 channels), rec_corr
+and rec_meas. gnl_trk uses tap_off, code_len and sig, and carries the two
+record flags for gnl_time. A CMT_CFG always carries the channel's own signal
+type, and a start sets it. nco_set_t gives
 carr_rate (signed), code_rate, carr_phase and code_frac.
 
 Verification
@@ -399,6 +535,8 @@ trk_nco_commit      NCO commit at an epoch, and the measured phase equals a plai
                     per-sample sum of the old and new rates
 trk_cfg_commit      Configuration commit changes the taps and leaves the rates
 trk_stale_upd       Update from an older gen is dropped, late updates are counted
+trk_cfg_owed        Updates on time after a configuration commit that dropped one are
+                    not late
 trk_start_disable   Disable clears a pending update, a stale update is dropped, restart
 trk_cancel          A start 1,300 pairs ahead that a disable withdraws never starts,
                     a disable that replaces an NCO commit stops the channel, and each
@@ -417,4 +555,10 @@ trk_reset           Reset in mid-traffic, then a start commit in the first cycle
                     it, with no stale dump afterwards
 trk_el_smooth       16 L1 channels at zero Doppler stepped by 1/64 chip, early minus
                     late rises at every step and matches a floating-point reference
+trk_mid_pair        An L1 and an L5 start whose start SC falls inside a pair begin on
+                    the next pair with the commit's phase
 ==================  ===================================================================
+
+The E1 tests of this unit (``trk_e1_*``) run in the same testbench, except
+``trk_e1_signal``, which checks the E1 signal model in Python. The
+verification plan (Tests) describes them.

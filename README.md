@@ -4,19 +4,26 @@ Gunnel-GNSS is a dual-band GNSS baseband subsystem in SystemVerilog. It takes
 4-bit complex samples from an L1 and an L5 front end, removes pulses and tones,
 decimates them, searches a 20 ms L1 snapshot with a 128-lane serial-parallel
 correlator and an FFT Doppler search, verifies the best peak and hands it to
-one of 48 L1 C/A or 24 L5 tracking channels. A shared loop engine closes the
-carrier and code loops. The host sees AXI4-Lite registers and an AXI4 master
+one of 48 L1 or 24 L5 tracking channels. An L1 channel tracks GPS C/A, or
+Galileo E1-B or E1-C when the host starts it so. A shared loop engine closes
+the carrier and code loops. The host sees AXI4-Lite registers and an AXI4 master
 that writes result, measurement and correlation records into rings.
 
-This is release 1.1, which corrects release 1.0. A hand-off now pulls the
-carrier in from a Doppler bin's edge down to 33 dB-Hz, the third PLL
-integrator holds whenever it could wind up, L5 channels reset to gains of
-their own, and the DC loop no longer follows blanked pulses. The confirmation
-window and the search threshold reset to usable values, the open reset cases
-are decided, and the FIFO's order is proved at four entries. No data
-corruption or hang is known, and every figure below was measured on this RTL
-unless it says otherwise. What still misses a target or a sign-off check is
-listed, with its best figure, under Known issues.
+This is release 1.2. It adds Galileo E1 open-service tracking to the
+default build: any L1 channel can track the E1-B data or E1-C pilot signal
+against a BOC(1,1) replica, with the secondary code searched and wiped off on
+E1-C and a bump-jump counter that moves a channel locked on a side peak by
+half a chip. The L1-only part refuses E1. The release also corrects release
+1.1. A seeded L5 start no longer lands half an L5 chip late after a split L1
+epoch, the DC loop escapes from a blanker that holds every sample, a
+configuration commit and a disable now reach the loop engine (before, a
+configuration commit left the channel's loop open until the next NCO
+commit), the micro-operation table takes its addresses from labels, and CI
+keeps its logs in its own build folder. No data corruption or hang is
+known. Each figure below names the make target that measured it, and a
+figure not measured on the RTL of this release says so. What still misses a
+target or a sign-off check is listed, with its best figure, under Known
+issues.
 
 ```
  L1 4b I/Q --+                      +-- imit L1 -- dec L1 --+-- 4.092 Msps ----------+
@@ -37,7 +44,8 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
 - Front end: two 4-bit complex ports, one asynchronous FIFO with a whole-FIFO
   reset and a samples-lost marker, rounded DC removal that holds on blanked
   samples, input histograms that skip
-  blanked samples (or take all samples when a window is mostly blanked), AGC
+  blanked samples (when a window is mostly blanked, the histogram takes all of
+  its samples and the DC loop all samples of the next window), AGC
   words carried whole to the sample clock, stuck and saturated ADC bit flags.
 - Interference mitigation per band: a pulse blanker with threshold and
   hold-off, and two cascaded adaptive complex notches with LMS-tracked centres
@@ -45,7 +53,7 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
 - Decimation to 4.092 and 2.046 Msps (L1) and 20.46 Msps (L5), 3-bit
   requantizers with level loops, and the 20 ms snapshot writer with parity.
 - Code generation: programmable LFSR pairs of up to 14 stages and a
-  4,096-word code memory, a fixed-latency chip service for tracking and the
+  4,096-word code memory that also holds stored 4,092-chip E1 codes, a fixed-latency chip service for tracking and the
   code loader for acquisition.
 - Acquisition: NUM_LANES correlator lanes with background replica preload,
   66-sample partials, a banked double-buffered corner turn, a 64-point
@@ -55,7 +63,7 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
   verification, re-dwell, drift correction of long searches, and hand-off.
 - Tracking: a scheduler that serves every enabled channel once per sample
   pair, carrier and code NCOs, seven taps with chip-edge weighting, 1 ms dumps
-  into a FIFO of one dump per channel, commits at the code epoch with
+  into a FIFO of one dump per channel, commits at the next dump boundary with
   generation tags, cancel, and an atomic measurement latch that abandons an
   epoch whose pair a full ring refused.
 - Loop engine: a microcoded fixed-point engine with a third-order Costas PLL,
@@ -64,6 +72,16 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
   normalized by the noise-free prompt power, lock and C/N0 estimators, bit
   synchronization, slip and false-lock checks, per-tap alpha trackers,
   hand-off, L1-to-L5 seeding, and reset gains for each band.
+- Galileo E1 (default build): E1-B and E1-C on any L1 channel from a host
+  start, a sine-phased BOC(1,1) replica at half-chip resolution with
+  mid-chip edges weighted like chip edges, dumps every 1,023 chips with their
+  quarter index, the BOC discriminator and E1 noise constant, the E1-C
+  secondary-code search and wipe-off, E1-B symbol timing, lock and C/N0 over
+  20 ms blocks, and a bump-jump counter whose move request shifts the replica
+  by half a chip for one interval, reported in the dump and counted in the
+  status and records. The refusals of the interface specification keep E1
+  off the L5 channels, off the L1-only part and away from seeds and
+  hand-offs.
 - Host interface: AXI4-Lite registers with shadowed channel programming in two
   commit groups, every refusal cause, held code-memory writes, a job queue of
   JOB_DEPTH entries with a core-clock bound on its waits, PPS,
@@ -86,7 +104,8 @@ Each item below is built and has tests that pass today (see `doc/verification.rs
 
 The default build is the full part (`NUM_LANES = 128`, 48 L1 and 24 L5
 channels, `EN_L5 = 1`, `EN_MPMON = 1`). The L1-only part sets `EN_L5 = 0` and
-`EN_MPMON = 0`. Lint, elaboration and the tests run on both.
+`EN_MPMON = 0`, and it refuses every E1 start and commit. Lint,
+elaboration and the tests run on both.
 
 ## Running
 
@@ -97,7 +116,8 @@ packages and ccache and runs the CI set.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Checks that the loop engine's micro-operation table matches its assembler source, then runs Verilator `-Wall` and slang on both builds |
+| `make ucode` | Assembles `rtl/loop/gnl_loop_ucode.uasm` into the micro-operation table and its entry points (`dv/bin/gen_ucode.py`) |
 | `make test` | Every unit and top-level test and the statistical and tracking trials (`python3 dv/bin/run_tests.py`). Tests outside the trials run with coverage counters |
 | `make test-NAME` | One test, by its name in a `tests.txt` |
 | `make test-long` | The two seeded L5 top-level tests, over an hour of CPU each, which `make test` leaves out |
@@ -112,9 +132,12 @@ packages and ccache and runs the CI set.
 The test command is `make test`. `.ci/run` runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and prints a
 closing line of passes and failures, and sizes itself to the cores it has.
-One run on a fresh clone took 2,053 s on 8 cores with other work on the same
-machine, and passed 220 checks with none failing (`doc/verification.rst`,
-CI).
+On this release `make test` took 61 minutes with six jobs on the 8-core
+machine (243 passed, 2 listed known failures). A fresh-clone run pinned to
+two cores had passed lint, elab, the proofs and 95 of 245 tests after
+165 minutes, when it was stopped, so on two cores CI runs past its
+90-minute budget and its two-hour limit (`doc/verification.rst`, CI, and
+Known issues).
 
 ## Measured results
 
@@ -132,26 +155,39 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Tracking at 30 dB-Hz, 20 Hz/s ramp, 12 runs of 300 ms after 500 ms of settling, reset loop configuration | no slip, RMS code error at most 0.05 chip and 1.5 times textbook | 0 slips in 12 runs, RMS code error 0.0467 chip, 1.16 times textbook at the measured 1.084 Hz | `make test` (`track_30dbhz_fll`, `track_30dbhz`) |
 | Lock from a hand-off 242 Hz and 100 Hz off, 20 runs each, 20 Hz/s ramp | lock within 1.2 s at 35 dB-Hz and 1.5 s at 33 dB-Hz, held for 1 s (loop specification) | 20 of 20 in each case, worst 960 and 760 ms at 35 dB-Hz, 760 and 1,020 ms at 33 dB-Hz | `make test` (`loop_pullin_35_242`, `_35_100`, `_33_242`, `_33_100`) |
 | Relock after a 500 ms signal loss at 35 dB-Hz, 8 runs | within 0.3 s, integrators held as specified | 40 to 120 ms, every gap dump as the state table gives | `make test` (`loop_outage_35`) |
-| Loop engine cycles per update | 6,800 available | 554 mean, 837 worst | `make test` (`loop_track`) |
+| E1 channels at the top level, one C/A, one E1-B and one E1-C at the true phase for 150 ms | every dump and update bit for bit, past secondary-code sync | bit-exact, no move, every epoch within 0.1 chip, the E1-C secondary chip right once known | `make test` (`top_track_e1`) |
+| E1 tracking at 30 dB-Hz, 20 Hz/s ramp, 12 runs of 300 ms after 500 ms, E1 configuration of the loop specification | no slip, RMS code error within 1.5 times the BOC(1,1) textbook | 1 slip in 12 runs (known issue); RMS code error 0.0179 chip, 0.87 times textbook at the measured 1.029 Hz; no code slip or move | `make test` (`track_e1_30dbhz`) |
+| E1 DLL noise bandwidth, programmed 1.007 Hz at ±64/256 | within 25% | 1.038, 1.003 and 0.991 Hz at 30, 35 and 45 dB-Hz | `make test` (`loop_e1_bn_30`, `_35`, `_45`) |
+| E1 start on either side peak at 35 dB-Hz, 20 runs, ±26/256 | on the main peak within the escape time of 10 locked blocks | every run asked at its sixth locked block end and moved | `make test` (`loop_e1_escape`) |
+| Bump-jump counter up-probability per locked block, ±26/256 | within the binomial 99.9% interval of 0.126 (main peak, 30 dB-Hz) and 0.997 (side peak, 35 dB-Hz) | 0.127 (635 of 4,983) and 0.994 (1,016 of 1,022) | `make test` (`loop_e1_bump_main30`, `loop_e1_bump_side35`) |
+| E1 carrier slips on the loop model, 480 runs of 800 ms at 30 dB-Hz | within the binomial 99.9% interval of the stated 0.42% | 1 of 480 | `make test` (`loop_e1_slip_30`) |
+| Loop engine cycles per update at a full mix of 16 C/A, 16 E1-B, 16 E1-C and 24 L5 channels | 6,800 available | 598 mean, 976 worst | `make test` (`loop_e1_mix`) |
+| E1 refusals, directed moves and hand-off at the top level, both builds | each refusal with its cause bits, moves of exactly half a chip, hand-offs always C/A | all pass | `make test` (`top_e1_refusals`, `top_e1_refusals_l1only`, `top_e1_move_cfg`, `top_e1_move_split`, `top_e1_handoff`, `top_full_load_e1`, `top_full_load_e1_l1only`) |
+| Loop engine cycles per update | 6,800 available | 569 mean, 860 worst | `make test` (`loop_track`) |
 | DLL noise bandwidth, programmed 1.006 Hz | within 25% | 1.084, 1.155 and 1.029 Hz at 30, 35 and 45 dB-Hz | `make test` (`loop_bn_30`, `loop_bn_35`, `loop_bn_45`) |
 | False verification of a noise-only peak, two of three 3 ms tests at alpha 2.5 | the closed form of the detection specification, 1.214e-3 | 1.203e-3 over 4,190,208 peaks (ratio 0.990); with 10%-duty pulses 0 of 8 peaks and no cell steady over 19 ms beyond noise | `make test` (`stats_acq_false_verify`, `stats_acq_false_pulse`) |
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
-| Line and branch coverage, default build | 90% each | lines 97.8%, branches 95.4%, 26 of 26 cover points | `make coverage` |
-| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | scheduler, epoch latch, NCO step and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
-| Mutants | every one caught, at most two waived | 30 rows: 27 caught by their tests, one proved equivalent, two waived with reasons | `make mutants` |
-| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 340,025 cells +99 ps, L1-only 322,618 cells +43 ps | `make synth` |
-| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 56 ps (gnl_loop, slow corner) | `make pnr`, `make pnr-table` |
-| Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
-| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | the reset check passes on this release; the search passed on the RTL of release 1.0 and was not repeated | `make gates-reset`, `make gates-acq` |
+| Line and branch coverage, default build | 90% each | lines 98.1%, branches 96.2%, 26 of 26 cover points, on the release RTL | `make coverage` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | all 21 tasks pass on the E1 RTL, 2,032 s with two jobs on a loaded machine and 1,363 CPU s; scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
+| Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent, two waived with reasons, and M88 survived that run. M88 has since been proved equivalent with a miter under the E1 code rate limit (run alone, see doc/verification.rst) | `make mutants` |
+| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 350,048 cells +10 ps, L1-only 331,196 cells +39 ps (commit dcf7146) | `make synth` |
+| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four (gnl_loop at commit 57715d8 on the RTL of dcf7146, `make pnr-gnl_loop`; gnl_trk and gnl_time at 67505b6, gnl_fe at 5ba5e88, the others on release 1.1); least setup slack 38 ps (gnl_loop, slow corner), least hold slack 5 ps (gnl_code and gnl_trk, fast corner) | `make pnr`, `make pnr-table` |
+| Equivalence of the full-size netlists | proved | every unit and both whole builds (both builds and gnl_loop at commit dcf7146, `make synth-eq-top`, `make synth-eq-gnl_loop`; gnl_trk and gnl_time at 67505b6) | `make synth-eq`, `make synth-eq-top` |
+| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | the reset check passes at commit dcf7146; the search passed on the RTL of release 1.0 and was not repeated | `make gates-reset`, `make gates-acq` |
 
-The synthesis, layout, equivalence and gate-level reset figures were
-measured on the RTL of this release (`doc/implementation.rst` names the
-commits). The layout build is over 40,000 cells, so `make pnr` lays
-out each unit on its own from one configuration (`syn/pnr/config.mk`,
-`syn/pnr/units.mk`) and the unit constraints (`syn/gnl_unit.sdc`,
-`syn/gnl_fe.sdc`). The tools behind each target are listed in
-`tools/README.rst`.
+The full-size synthesis, the whole-build proofs, the gate-level reset check
+and the proof of gnl_loop ran on the RTL of commit dcf7146, and the
+layout of gnl_loop at commit 57715d8, which only raises its hold margin.
+Commit dcf7146 changes only the loop multiplier against commit 67505b6,
+where gnl_trk and gnl_time were laid out and proved. gnl_fe keeps its
+figures from commit 5ba5e88 and the other six units theirs from release 1.1,
+because their RTL has not changed since (`doc/implementation.rst` names the
+commits). The layout
+build is over 40,000 cells, so `make pnr` lays out each unit on its own from
+one configuration (`syn/pnr/config.mk`, `syn/pnr/units.mk`) and the unit
+constraints (`syn/gnl_unit.sdc`, `syn/gnl_fe.sdc`). The tools behind each
+target are listed in `tools/README.rst`.
 
 ## Known issues
 
@@ -167,15 +203,22 @@ found by a probe or by reasoning.
 | Third PLL integrator after a signal loss | A block is found weak only at its end, so the integrator still takes noise for the 20 to 40 ms before the first weak block, and in later noise blocks that are not weak while the mode is still lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 11.4 Hz/s (`loop_outage_35`, eight runs), and relock took 40 to 120 ms. A stricter weak level removed it but tripled the model's slip rate at 30 dB-Hz, so it was not taken. |
 | DLL pull-in | The discriminator is normalized by the prompt power at the current error, so far from the peak the gain grows. From 0.3 chip at 45 dB-Hz the error after 100 ms is 0.15 chip against 0.20 for a first-order loop at 1.006 Hz (`track_dll_pullin` fails; the model agrees). At the tracking point the bandwidth is as programmed (`loop_bn_*`). |
 | Loop normalization | The loops assume the requantizer's nominal noise level (7.87% of values in the outer levels). Blanking, or a level loop away from its target, changes the loop gains. |
-| Seeded L5 start half a chip late | The seed counts L5 samples from the L1 dump's SC, which is 2 mod 4 when the L1 epoch splits a pair, so the L5 channel then starts on the next pair, half an L5 chip late, in about half of all seeds. The DLL pulls it in (0.476 chip to 0.263 in 76 ms at the L5 reset gains, to 0.116 at 195 ms in the model), but `top_track_seed_defaults` fails its check that the channel tracks the peak. The design and the model agree on every dump, the fault is in the seed arithmetic of the loop specification, and the fix (count from the pair at or before the L1 dump) is not made. `top_track_seed`, whose seed fell on a pair, passes. |
-| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 3,000 CPU s each, so `make test` leaves them to `make test-long` and CI does not run them. They ran once each on this release. |
-| FIFO proof with free clocks | The FIFO's order is proved with no step limit at 4 entries under the product's clock ratio, and with both clocks free only outside CI (`FORMAL_EXTRA=1`, 263 to 444 CPU s). In CI the free-clock tasks are bounded to 26 steps (27 with late synchronizer samples), short of a pointer wrap. That 4 entries stand for the 16 of gnl_fe is an argument (`doc/formal.rst`), not a proof, and the skew model takes the write side's sample of the read pointer as new or one edge late as a whole. Simulation covers the 16-entry FIFO (`fsva_fifo_*`, `lib_fifo_*`). |
-| DC loop settings | The DC loop is a first-order high-pass whose corner is 407 kHz at `dc_shift` = 4, which costs a C/A cell about 5.4 dB. The front-end specification recommends 10 or more, and the reset value 0 leaves the loop off. With the blanker enabled before the loop has settled, a large offset can keep every sample blanked and the estimate at zero, so software must enable the blanker after the loop has settled. |
+| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 3,000 CPU s each, so `make test` leaves them to `make test-long` and CI does not run them. They ran once each with the seed counted from the L5 pair and passed, `top_track_seed_defaults` with a seed after a split L1 epoch, before the E1 changes to gnl_trk, gnl_loop and gnl_time, and were not run again on this release. In CI, `loop_seed_split` seeds from both halves of a split epoch at the loop engine's own testbench. |
+| FIFO proof with free clocks | The FIFO's order is proved with no step limit at 4 entries under the product's clock ratio, and with both clocks free only outside CI (`FORMAL_EXTRA=1`, 263 to 831 CPU s). In CI the free-clock tasks are bounded to 26 steps (27 with late synchronizer samples), short of a pointer wrap. That 4 entries stand for the 16 of gnl_fe is an argument (`doc/formal.rst`), not a proof, and the skew model takes the write side's sample of the read pointer as new or one edge late as a whole. Simulation covers the 16-entry FIFO (`fsva_fifo_*`, `lib_fifo_*`). |
+| DC loop settings | The DC loop is a first-order high-pass whose corner is 407 kHz at `dc_shift` = 4, which costs a C/A cell about 5.4 dB. The front-end specification recommends 10 or more, and the reset value 0 leaves the loop off. An offset above the blank threshold gets every sample blanked, and the loop then takes every sample from the next histogram window on, so it recovers by itself within the bound of the front-end specification (3,193 samples at `dc_shift` = 10, windows of 1,024 and a step to code 7 against a threshold of 100). |
+| DC escape at the reset window | The DC loop's escape uses the histogram window and its blanked-share limit. At their reset values (a window of one sample and a limit of 0) every blanked sample lets the next one into the loop, so with the blanker on the loop follows pulses again. Software must set `agc_win_log2` to 7 or more and `agc_blank_limit` to 128 wherever the blanker is on (front-end specification). With dc_shift 4 or 6 and pulses at an end code, the front-end specification gives no recovery bound, because the pulses' pull and the noise reach the blank threshold. |
 | Listed-bin verification | A verification test reads only the listed cell, so a peak split between code bins can be verified on its weaker side, which costs 2.5 to 6 dB in the worst case (detection specification, Signal loss in the tests). |
 | False verification | At the reset threshold of 2.5 a noise-only peak passes two of three tests with a probability of 1.21e-3 (1.20e-3 measured, `stats_acq_false_verify`), about 2.4e-3 for an absent PRN with two peaks tried. Such a hand-off cannot lock, so the confirmation window turns it into a false alarm after up to 2 s. |
-| Second simulator | `make test-sim2` was not run on release 1.1. On release 1.0 every testbench outside the trials passed there (165 tests), with `loop_fll_pullin` then a known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
-| CI on two cores | Two runs of `.ci/run` pinned to two cores of this machine, with other work on every core, were stopped before they ended (after 77 and 35 minutes), so whether CI fits its two hours on a two-core machine is not shown. The last 8-core run spent 1,475 CPU s on builds, 10,225 on tests and 833 on proofs, measured with every core loaded. Spread over two cores that is at least 1.7 hours before the mutants, close to the limit, so a two-core machine may not finish CI in time. |
-| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. |
+| Second simulator | `make test-sim2` was not run on release 1.1 or 1.2. On release 1.0 every testbench outside the trials passed there (165 tests), with `loop_fll_pullin` then a known failure. Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. `make test-sim2` is not part of CI. |
+| CI on two cores | `.ci/run` from a fresh clone pinned to two cores of this machine (other work on the other six) had passed lint, elab, the 21 proofs and 95 of the 245 tests, 93% of their CPU seconds, after 165 minutes, and was stopped to land the release. At its rate the test step alone would take about 210 minutes, and coverage and the mutants (1,974 CPU s, about 1,000 s on two cores) come after it, so on two cores CI misses both its 90-minute budget and the two-hour limit. Tests ran at 1.1 to 2 times their `cpu=` fields on this machine. Two rounds of cuts (shared builds, lighter or link-time optimized builds, counters off on full-size and 25 s loop tests, print-only model figures moved to `make track-e1-figures`) did not close it. On 8 cores CI fits easily. |
+| E1 tracking at 30 dB-Hz | One of the 12 runs of `track_e1_30dbhz` slips the carrier (the E1-B run at -274 Hz), in its third run as in its second. Its code error meets the target (0.0179 chip, 0.87 times the BOC(1,1) textbook). At 30 dB-Hz an E1 prompt loses 1.5 to 1.8 dB against the replica on the 4.092 Msps stream, and a channel with little code Doppler stays for seconds at a sample grid phase that loses up to 0.8 dB more, plus the requantizer's loss, so the PLL runs at its threshold. The bit-exact loop model carries only the average loss and slips in 1 of 480 runs (`loop_e1_slip_30`), so it under-predicts the RTL. The two configurations tried are in `doc/results_tracking.rst`. |
+| E1 lost lock | E1 has no pull-in and no acquisition. An E1 channel that loses lock holds its DLL on weak blocks and follows only the carrier aid, so its code drifts (0.57 chip after 10 s in one model run), and the host must restart it. |
+| E1 false moves and side peaks | At the recommended ±64/256 the move counter's mean false-move interval at 30 dB-Hz is about 43 minutes of lock per channel (loop specification), a computed figure. The escape and counter tests run at ±26/256 with the reset loop; the ±64/256 side-peak figures are computed only. The move tests at the top level use a move limit of 1. |
+| E1 tap spacing | Early and late taps up to ±85/256 are accepted, but at ±85/256 the grid bias grows again (0.022 chip) and the BOC discriminator slope is small. The interface specification recommends ±64/256. |
+| E1 lock on noise | At the E1 lock threshold of 0.35 a channel with no signal reports lock in about 2.0% of its blocks (2.04% computed, 1.81% measured over 20,280 blocks, `make test-loop_e1_falselock`), a false lock starting about every 3.4 s and lasting about 70 ms. Each false lock lets the third PLL integrator take noise, so an E1 channel left on noise gathers a false Doppler rate (6 to 50 Hz/s after 250 s in eight model runs) and runs off in frequency. The loop specification tells firmware to require C/N0 above about 25 dB-Hz with `locked` on E1 and to restart an E1 channel that has shown no C/N0 above its floor for a few seconds. The design does not hold the integrator itself. |
+| Mutants caught on C/A only | M50, M51 and M53 on the E1 replica path are caught only by a C/A test (`trk_single_noisy`), though their lines also serve E1. |
+| Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
+| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
