@@ -15,23 +15,33 @@ BUILDS := default l1only
 PARAMS_default :=
 PARAMS_l1only := -GEN_L5=0 -GEN_MPMON=0
 
-.PHONY: all lint lint-verilator lint-slang test test-long test-unit test-top test-trials elab coverage formal mutants synth pnr clean help
+.PHONY: all lint lint-ucode lint-verilator lint-slang ucode test test-long test-unit test-top test-trials track-e1-figures elab coverage formal mutants synth pnr clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make lint      the table check, Verilator -Wall and slang on both builds"
+	@echo "make ucode     the loop engine's micro-operation table from its assembler source"
 	@echo "make test      every unit and top-level test, the trials included"
 	@echo "make elab      structural checks of both builds after elaboration"
 	@echo "make coverage  line, branch and cover-point coverage of the last make test"
 	@echo "make test-trials  the statistical and tracking trials alone"
 	@echo "make test-long the top-level tests left out of make test"
+	@echo "make track-e1-figures  track_e1_30dbhz with the loop model's runs and the grid bias beside it"
 	@echo "make formal    SymbiYosys proofs at 4 lanes and 3 channels"
 	@echo "make mutants   the mutant table against its tests"
 	@echo "make synth     full-size synthesis and timing"
 	@echo "make pnr       layout at 32 lanes and 8 channels"
 
-lint: lint-verilator lint-slang
+lint: lint-ucode lint-verilator lint-slang
+
+# The loop engine's table is assembled from rtl/loop/gnl_loop_ucode.uasm, and
+# lint fails when the committed table differs from the assembler's output
+ucode:
+	$(PYTHON) dv/bin/gen_ucode.py
+
+lint-ucode:
+	$(PYTHON) dv/bin/gen_ucode.py --check
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 lint-slang: $(addprefix lint-slang-,$(BUILDS))
@@ -45,7 +55,8 @@ lint-slang-%:
 
 # Every test runs in one pass. Tests outside the trial folders are built with
 # coverage counters, so the same run feeds make coverage. The statistical and
-# tracking trials simulate seconds of signal at full size and run without them.
+# tracking trials simulate seconds of signal at full size and run without them,
+# as do the manifest lines with counters=no.
 TRIAL_DIRS := dv/stats dv/track
 
 # The seeded L5 tests simulate a second of signal at the top level and take
@@ -82,3 +93,10 @@ coverage:
 
 test-trials:
 	$(PYTHON) dv/bin/run_tests.py --jobs $(JOBS) --build $(BUILD_DIR)/tests $(addprefix --only-dir ,$(TRIAL_DIRS))
+
+# The E1 tracking target's model side: 480 runs of the bit-exact loop model and
+# the sample-grid bias. They only print figures and take several hundred CPU
+# seconds, so the test leaves them out and this target prints them from the
+# test's own streams.
+track-e1-figures: test-track_e1_30dbhz
+	cd $(BUILD_DIR)/tests/track_e1_30dbhz && $(PYTHON) $(CURDIR)/dv/track/run_track.py --reuse --model-figures
