@@ -63,9 +63,11 @@ TRIAL_DIRS := dv/stats dv/track
 # over an hour of CPU each, so CI leaves them to make test-long
 LONG_DIRS := dv/top/long
 
+# A whole run keeps only the logs and counters of the tests that pass, so that
+# its disk stays within a few GB. make test-NAME keeps every output.
 test:
 	$(PYTHON) dv/bin/run_tests.py --coverage $(addprefix --plain-dir ,$(TRIAL_DIRS)) \
-	  $(addprefix --skip-dir ,$(LONG_DIRS)) --jobs $(JOBS) --build $(BUILD_DIR)/tests
+	  $(addprefix --skip-dir ,$(LONG_DIRS)) --jobs $(JOBS) --build $(BUILD_DIR)/tests --tidy
 
 test-long:
 	$(PYTHON) dv/bin/run_tests.py --coverage --jobs $(JOBS) --build $(BUILD_DIR)/tests \

@@ -201,7 +201,16 @@ def build_one(key, build_root, timeout, usage):
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    return run(cmd, ROOT, log, timeout, usage, build_env(build_root)) == 0
+    if run(cmd, ROOT, log, timeout, usage, build_env(build_root)) != 0:
+        return False
+
+    # Once sim is linked, the precompiled headers and objects (about 200 MB for
+    # a top-level testbench) serve only a rebuild, which the compiler cache
+    # serves as well, so they are removed to keep a whole run's disk small
+    for pattern in ("*.gch", "*.o", "*.a"):
+        for path in (work / "obj").glob(pattern):
+            path.unlink()
+    return True
 
 
 def script(text):
@@ -217,6 +226,19 @@ def verdict(test, work, log, rc, timeout, usage, checked=True, env=None):
     if "check" in test and ok and checked:
         ok = run(script(test["check"]), work, log, timeout, usage, env) == 0
     return ok
+
+
+# Outputs kept by --tidy in the folder of a test that passed
+TIDY_KEEP = ("coverage.dat",)
+TIDY_LIMIT = 1 << 20
+
+
+def tidy(work):
+    """Remove a passed test's bulky outputs (sample files and traces), keeping its logs and counters."""
+    for path in work.iterdir():
+        if (path.is_file() and not path.is_symlink() and path.name not in TIDY_KEEP
+                and path.suffix != ".log" and path.stat().st_size > TIDY_LIMIT):
+            path.unlink()
 
 
 def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, built=False, checked=True,
@@ -380,6 +402,8 @@ def main():
     parser.add_argument("--no-check", action="store_true",
                         help="stop after the simulation, for runs whose check needs another run's traces")
     parser.add_argument("--timeout", type=int, help="wall-clock limit of every test, in seconds")
+    parser.add_argument("--tidy", action="store_true",
+                        help="remove the outputs over 1 MiB of every test that passes, other than logs and counters")
     args = parser.parse_args()
 
     tests = find_tests(args.tests, set(d.rstrip("/") for d in args.skip_dir),
@@ -418,6 +442,8 @@ def main():
     def report_test(task, result):
         ok, reason = result
         name = task.name
+        if ok and args.tidy:
+            tidy(build_root / name)
         if not ok and task.usage.timed_out:
             reason = f"timed out, {reason}"
         tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")

@@ -64,7 +64,15 @@ def mutated(source, row):
 
 
 def run_mutant(row, build):
+    """Run one row in its own copy, keep the runner's output as ID.log, and remove the copy."""
     work = build / row["id"]
+    try:
+        return check_mutant(row, work, build)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def check_mutant(row, work, build):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -87,6 +95,7 @@ def run_mutant(row, build):
                            "--build", str(work / "build"), *tests],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
+    (build / f"{row['id']}.log").write_text(out + proc.stderr)
     if "build failed" in out or "generator failed" in out:
         return row["id"], "build-error", "the mutant does not build"
     failing = [l for l in out.splitlines() if l.startswith("FAIL")]
