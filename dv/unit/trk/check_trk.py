@@ -477,12 +477,61 @@ def extra_e1_reset(exp, dumps, meas):
     return errs
 
 
+def extra_e1_replica(exp, dumps, meas):
+    """Each E1 channel dumps every quarter at both of its spacings with the BOC(1,1) shape, and the
+    model's replica saw every kind of edge at every weight on every tap."""
+    errs = []
+    edges = ("mid-chip edge", "chip edge, equal chips")
+    for ch, spacings in exp["expect"]["spacings"].items():
+        kind = exp["channels"][ch]["sig"]
+        got = dumps.get(int(ch), [])
+        for d in got:
+            if (d["sig"], d["quarter"]) != (kind, d["ms_count"] % 4):
+                errs.append(f"ch {ch} dump {d['ms_count']}: sig {d['sig']} quarter {d['quarter']}, expected "
+                            f"{kind} {d['ms_count'] % 4}")
+                break
+        full = [d for d in got if not d["partial"]]
+        quarters = sorted({d["quarter"] for d in full})
+        if quarters != [0, 1, 2, 3]:
+            errs.append(f"ch {ch}: full dumps cover quarters {quarters}")
+        for gen, taps in zip((1, 2), spacings):
+            at = [d for d in full if d["gen"] == gen]
+            if not at:
+                errs.append(f"ch {ch}: no full dump at early and late {taps[2]:+d}/{taps[4]:+d}")
+                continue
+            for d in at:
+                tap = [complex(i, q) for i, q in zip(d["tap_i"], d["tap_q"])]
+                ratio = [(x * tap[3].conjugate()).real / abs(tap[3]) ** 2 for x in tap]
+                print(f"ch {ch} quarter {d['quarter']} taps {taps}: taps / prompt "
+                      + " ".join(f"{r:+.3f}" for r in ratio))
+                if max(abs(ratio[2]), abs(ratio[4])) >= 1 or max(ratio[1], ratio[5]) > -0.2:
+                    errs.append(f"ch {ch} dump {d['ms_count']}: taps / prompt {ratio} do not follow the "
+                                "BOC(1,1) shape")
+        seen = exp["replica"][ch]
+        for taps in spacings:
+            for t, off in enumerate(taps):
+                cases = seen.get(f"{t} {off}", {})
+                if not all(label in cases for label in ("no edge", "chip edge, differing chips") + edges):
+                    errs.append(f"ch {ch} tap {t} at {off:+d}: replica cases {sorted(cases)}")
+                    continue
+                for label in edges:
+                    missing = sorted(set(range(1, 32)) - set(cases[label]))
+                    if missing:
+                        errs.append(f"ch {ch} tap {t} at {off:+d}: no {label} with weight {missing}")
+        start = set().union(*(cases for cases in seen.values()))
+        print(f"ch {ch}: replica cases {sorted(start)}")
+        for label in ("a invalid", "b invalid, no edge", "b invalid, edge"):
+            if label not in start:
+                errs.append(f"ch {ch}: the start never reached the case '{label}'")
+    return errs
+
+
 EXTRA = {"e1_mix": extra_e1_mix, "e1_nompmon": extra_e1_nompmon, "e1_split": extra_e1_split, "split": extra_split,
          "meas_refused": extra_meas_refused, "el_smooth": extra_el, "stale_upd": extra_stale, "cancel": extra_cancel,
          "e1_late_move": extra_e1_late_move, "e1_move_repeat": extra_e1_move_repeat,
          "e1_disable_move": extra_e1_disable_move, "e1_reset": extra_e1_reset, "e1_tap_edges": extra_e1_tap_edges,
          "e1_sec_short": extra_e1_sec, "e1_sec_wrap": extra_e1_sec, "e1_dump_drop": extra_e1_dump_drop,
-         "e1_start_phases": extra_e1_start_phases, "cfg_owed": extra_cfg_owed}
+         "e1_start_phases": extra_e1_start_phases, "cfg_owed": extra_cfg_owed, "e1_replica": extra_e1_replica}
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -398,6 +398,8 @@ def run(args):
         expected["done_gen"][ch] = list(m.done)
     expected["epochs"] = {ch: m.epochs for ch, m in models.items()}
     expected["quarters"] = {ch: {f"{q} {kind}": n for (q, kind), n in m.quarters.items()} for ch, m in models.items()}
+    expected["replica"] = {ch: {f"{t} {off}": {label: sorted(w) for label, w in seen.items()}
+                                for (t, off), seen in m.replica.items()} for ch, m in models.items()}
     if getattr(args, "same_signal", False):
         expected["el_float"] = float_discriminator(bands[0], started, models)
     expected["expect"] = sc.expect

@@ -71,6 +71,7 @@ class Channel:
         self.done = []
         self.epochs = {"split": 0, "boundary": 0}
         self.quarters = {}
+        self.replica = {}
         self.owed = 0
 
     def reset(self):
@@ -260,6 +261,8 @@ class Channel:
                 h = 16 if (m == 0 or a == b) else 16 - m
                 if not usable:
                     h = 0
+                if e1:
+                    self._replica_case(t, off, edge, second, a == b, m, ext_v[idx], b_valid)
                 fac = -h if a else h
                 contrib[t][s] = (wiped[s][0] * fac, wiped[s][1] * fac)
 
@@ -318,6 +321,21 @@ class Channel:
             self.ms_count = (self.ms_count + 1) & M32
             self.partial = 0
             self.pending_upd = None
+
+    def _replica_case(self, t, off, edge, chip_edge, same, m, a_valid, b_valid):
+        """Which E1 replica rule one tap's sample took, with the weights seen for each kind of edge."""
+        if not a_valid:
+            label = "a invalid"
+        elif not b_valid:
+            label = "b invalid, edge" if edge else "b invalid, no edge"
+        elif not edge:
+            label = "no edge"
+        elif not chip_edge:
+            label = "mid-chip edge"
+        else:
+            label = "chip edge, equal chips" if not same else "chip edge, differing chips"
+        seen = self.replica.setdefault((t, off), {})
+        seen.setdefault(label, set()).add(m)
 
     @staticmethod
     def _boc_tap(start, end, off):

@@ -553,6 +553,37 @@ def configure_e1(args):
             args.meas_sc = 20 * meas
         args.extra_traffic = traffic
         args.meas_sc = 0
+    elif s == "e1_replica":
+        # E1-B and E1-C on a noisy signal at code rates a few parts per thousand off a quarter chip per
+        # sample, so the sample grid slides across the chips many times and every tap meets chip and
+        # mid-chip edges at every overlap. A configuration commit in quarter 1 moves each channel to its
+        # second early-late spacing, so each component runs at two spacings.
+        e1_base(args, [tm.SIG_E1B, tm.SIG_E1C])
+        args.ms = 5.3
+        args.amp = 1.5
+        args.noise = 3.0
+        rates = [0.2481, 0.2513]
+        args.e1_rate = lambda ch: rates[ch]
+        args.e1_doppler = lambda ch: [2300.0, -1700.0][ch]
+        # The start pair comes 22 pairs in with its first sample at chip fraction 0.68. The far-early
+        # tap 0 then reads past the two chips that pair fetches, and tap 6 reads chip -1.
+        args.e1_lead = lambda ch: 44 * rates[ch] - 0.68
+        first = {0: [227, 128, 85, 0, -85, -128, -197], 1: [241, 128, 29, 0, -29, -128, -211]}
+        second = {0: [150, 128, 13, 0, -13, -128, -250], 1: [179, 128, 64, 0, -64, -128, -224]}
+        args.taps_for = lambda ch, kind: first[ch]
+
+        def traffic(sc, models, chans, started, host, pair_cycle, period, n_pairs):
+            for info, sp0, params in started:
+                ch = info["ch"]
+                L = len(info["code"])
+                fields = cmt_fields(tm.CMT_CFG, ch, 2, second[ch], L, sig_type=info["sig"])
+                host(pair_cycle(0, sp0 + QUARTER + 700) + 10, "CMT", fields,
+                     lambda m=models[ch], L=L, kind=info["sig"], taps=second[ch]:
+                     m.commit(tm.CMT_CFG, 2, cfg_dict(taps, L, kind)))
+            sc.expect["spacings"] = {info["ch"]: [first[info["ch"]], second[info["ch"]]] for info, _, _ in started}
+            args.meas_sc = 20 * (started[0][1] + 3 * QUARTER + 300)
+        args.extra_traffic = traffic
+        args.meas_sc = 0
     elif configure_e1_control(args):
         pass
     elif s == "e1_nompmon":
