@@ -10,6 +10,9 @@ import stats_signal as sig
 
 ADC_SAMPLES = 905_000
 
+# Trials side by side in one run of the sample path harness (its PATHS)
+HARNESS_PATHS = 4
+
 # Tone 30 dB above the noise in the 4.092 MHz band, at the amplitude of the notch tests
 TONE_AMPLITUDE = 6.0
 TONE_NOISE = TONE_AMPLITUDE / np.sqrt(1000 * 4.092 / 40.92)
@@ -40,7 +43,7 @@ def adc_codes(x):
 
 
 def write_adc(case, seed, trial, cn0, present=True):
-    """ADC stream of one trial in the harness format, one byte per line (I high nibble)."""
+    """ADC stream of one trial in the harness format, one byte per sample (I high nibble)."""
     truth, rng = draw(case, seed, trial)
     n = np.arange(ADC_SAMPLES)
     noise_rms = TONE_NOISE if case == "tone" else PULSE_NOISE
@@ -55,10 +58,11 @@ def write_adc(case, seed, trial, cn0, present=True):
         on = (n + truth["pulse_offset"]) % PULSE_PERIOD < PULSE_LENGTH
         x += on * PULSE_AMPLITUDE * np.exp(1j * (2 * np.pi * PULSE_HZ * n / sig.ADC_RATE
                                                  + truth["interferer_phase"]))
-    codes = adc_codes(x)
-    table = np.array([f"{c:02x}\n" for c in range(256)])
-    with open(f"adc_{trial:04d}.hex", "w") as out:
-        out.write("".join(table[codes]))
+    adc_codes(x).tofile(adc_name(trial))
+
+
+def adc_name(trial):
+    return f"adc_{trial:04d}.bin"
 
 
 def main():
@@ -70,7 +74,8 @@ def main():
     parser.add_argument("--alpha", type=float, default=2.5)
     parser.add_argument("--nc", type=int, default=10)
     parser.add_argument("--absent", action="store_true", help="noise and interferer only, for false verification")
-    parser.add_argument("--write", type=int, nargs="*", default=[0], help="trials whose ADC file is written now")
+    parser.add_argument("--write", type=int, nargs="*", help="trials whose ADC file is written now, "
+                        "by default those of the test's own harness run")
     args = parser.parse_args()
 
     sig.check_code_tables()
@@ -85,6 +90,8 @@ def main():
                                nc=args.nc, case=args.case, seed=args.seed, **truth))
     with open("truth.json", "w") as out:
         json.dump(truths, out, indent=1)
+    if args.write is None:
+        args.write = range(min(HARNESS_PATHS, args.trials))
     for trial in args.write:
         write_adc(args.case, args.seed, trial, args.cn0, not args.absent)
 

@@ -112,13 +112,24 @@ def acq_shards(sim, first, count):
     return outs
 
 
-def fe_trial(sim, case, seed, trial, cn0, plusargs, present=True):
+def fe_trials(sim, truths, plusargs):
+    """One run of the sample path harness over consecutive trials, one per path."""
     import gen_fe_trials
-    gen_fe_trials.write_adc(case, seed, trial, cn0, present)
+    for t in truths:
+        gen_fe_trials.write_adc(t["case"], t["seed"], t["trial"], t["cn0"], t["present"])
+    first = truths[0]["trial"]
     try:
-        run_sim(sim, [f"+TRIAL={trial}"] + plusargs, f"fe_{trial:04d}.log")
+        run_sim(sim, [f"+TRIAL={first}", f"+COUNT={len(truths)}"] + plusargs, f"fe_{first:04d}.log")
     finally:
-        os.remove(f"adc_{trial:04d}.hex")
+        for t in truths:
+            os.remove(gen_fe_trials.adc_name(t["trial"]))
+
+
+def fe_groups(truths):
+    """Trials in runs of the harness's paths, the first run being the test's own simulation."""
+    import gen_fe_trials
+    size = gen_fe_trials.HARNESS_PATHS
+    return [truths[k:k + size] for k in range(0, len(truths), size)]
 
 
 def read_results(paths):
@@ -296,15 +307,14 @@ def main():
 
     # Sample path trials, then the acquisition harness on their snapshots
     fe_sim = pathlib.Path("obj/sim").resolve()
-    first = 1
+    groups = fe_groups(truths)[1:]
     if args.standalone:
         fe_sim = cached_harness("tb_stats_fe", "dv/stats/tb_stats_fe.f")
-        first = 0
+        groups = fe_groups(truths)
     plusargs = shlex.split(args.fe_plusargs)
     acq_sim = acq_harness()
     with concurrent.futures.ProcessPoolExecutor(max_workers=workers()) as pool:
-        futures = [pool.submit(fe_trial, fe_sim, args.kind, t["seed"], t["trial"], t["cn0"], plusargs,
-                               t["present"]) for t in truths[first:]]
+        futures = [pool.submit(fe_trials, fe_sim, group, plusargs) for group in groups]
         for fut in futures:
             fut.result()
     outs = acq_shards(acq_sim, 0, count)

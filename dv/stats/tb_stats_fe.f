@@ -3,4 +3,5 @@
 -F ../../rtl/fe/fe.f
 -F ../../rtl/imit/imit.f
 -F ../../rtl/dec/dec.f
+tb_stats_fe_path.sv
 tb_stats_fe.sv

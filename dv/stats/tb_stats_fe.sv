@@ -1,11 +1,7 @@
-// Sample path harness for the interference trials: gnl_fe, gnl_imit and gnl_dec on L1.
-module tb_stats_fe;
-  import gnl_pkg::*;
-
-  localparam int unsigned MAX_SAMPLES = 905_000;
-  localparam int unsigned MARK_INDEX = 2000;
-  localparam int unsigned CAP_REQUEST_SC = 60_000;
-  localparam int unsigned SNAP_WORDS = 1279;
+// Sample path harness for the interference trials, several trials side by side on shared clocks.
+module tb_stats_fe #(
+    parameter int unsigned PATHS = 4
+);
 
   // The sample clock is a little slower than a third of the core clock, so the
   // FIFO never fills and its phase walks through every core edge.
@@ -20,250 +16,44 @@ module tb_stats_fe;
     #3057 sample_clk = 1'b0;
   end
 
-  logic core_rst_n;
-  logic sample_rst_n;
-
-  gnl_rst_sync u_sample_rst_sync (
-      .i_clk  (sample_clk),
-      .i_rst_n(sample_rst_n_in),
-      .o_rst_n(sample_rst_n)
-  );
-
-  gnl_rst_sync u_core_rst_sync (
-      .i_clk  (core_clk),
-      .i_rst_n(core_rst_n_in),
-      .o_rst_n(core_rst_n)
-  );
-
-  // ADC codes from the trial file, one byte per sample (I high nibble)
-  logic        [7:0] adc_file         [MAX_SAMPLES];
-  int unsigned       adc_index = 0;
-  adc_iq_t           l1_adc = '0;
-  logic              time_mark = 1'b0;
-
-  always @(posedge sample_clk) begin
-    if (adc_index < MAX_SAMPLES) begin
-      l1_adc    <= '{i: adc_file[adc_index][7:4], q: adc_file[adc_index][3:0]};
-      time_mark <= adc_index >= MARK_INDEX && adc_index < MARK_INDEX + 4;
-      adc_index <= adc_index + 1;
-    end
-  end
-
-  // Front end
-  fe_band_cfg_t    [NUM_BANDS-1:0] fe_cfg;
-  fe_band_status_t [NUM_BANDS-1:0] fe_status;
-  fe_evt_t                         fe_evt;
-  logic                            fe_valid;
-  iq_t                             fe_l1;
-  iq_t                             fe_l5;
-  logic            [     SC_W-1:0] sc;
-  logic                            fe_tmark;
-  logic            [NUM_BANDS-1:0] blank_fb_valid;
-  logic            [NUM_BANDS-1:0] blank_fb;
-  logic            [    AGC_W-1:0] agc_l1;
-  logic            [    AGC_W-1:0] agc_l5;
-
-  gnl_fe #(
-      .EN_L5(1'b0)
-  ) u_fe (
-      .i_sample_clk  (sample_clk),
-      .i_sample_rst_n(sample_rst_n),
-      .i_l1          (l1_adc),
-      .i_l5          ('0),
-      .i_time_mark   (time_mark),
-      .o_agc_l1      (agc_l1),
-      .o_agc_l5      (agc_l5),
-      .i_clk         (core_clk),
-      .i_rst_n       (core_rst_n),
-      .i_cfg         (fe_cfg),
-      .o_status      (fe_status),
-      .o_evt         (fe_evt),
-      .o_smp_valid   (fe_valid),
-      .o_smp_l1      (fe_l1),
-      .o_smp_l5      (fe_l5),
-      .o_sc          (sc),
-      .o_smp_tmark   (fe_tmark),
-      .i_blank_valid (blank_fb_valid),
-      .i_blank       (blank_fb)
-  );
-
-  // Interference mitigation
-  imit_cfg_t    imit_cfg;
-  imit_status_t imit_status;
-  logic         imit_valid;
-  iq_t          imit_smp;
-  logic         imit_blank;
-
-  assign blank_fb_valid[BAND_L5] = 1'b0;
-  assign blank_fb[BAND_L5]       = 1'b0;
-
-  gnl_imit u_imit_l1 (
-      .i_clk        (core_clk),
-      .i_rst_n      (core_rst_n),
-      .i_cfg        (imit_cfg),
-      .o_status     (imit_status),
-      .i_valid      (fe_valid),
-      .i_smp        (fe_l1),
-      .o_blank_valid(blank_fb_valid[BAND_L1]),
-      .o_blank      (blank_fb[BAND_L1]),
-      .o_valid      (imit_valid),
-      .o_smp        (imit_smp),
-      .o_smp_blank  (imit_blank)
-  );
-
-  // Decimation and snapshot writer
-  dec_cfg_t                      dec_cfg;
-  dec_status_t                   dec_status;
-  logic                          l1_pair_valid;
-  pair_t                         l1_pair;
-  logic        [       SC_W-1:0] l1_pair_sc;
-  logic                          l5_pair_valid;
-  pair_t                         l5_pair;
-  logic        [       SC_W-1:0] l5_pair_sc;
-  logic                          cap_start = 1'b0;
-  logic                          cap_busy;
-  logic                          cap_done;
-  logic                          cap_abort;
-  logic        [       SC_W-1:0] cap_sc;
-  logic                          snap_we;
-  logic        [    SNAP_AW-1:0] snap_addr;
-  logic        [SNAP_WORD_W-1:0] snap_wdata;
-
-  gnl_dec #(
-      .EN_L5(1'b0)
-  ) u_dec (
-      .i_clk           (core_clk),
-      .i_rst_n         (core_rst_n),
-      .i_cfg           (dec_cfg),
-      .o_status        (dec_status),
-      .i_l1_valid      (imit_valid),
-      .i_l1            (imit_smp),
-      .i_l1_blank      (imit_blank),
-      .i_l5_valid      (1'b0),
-      .i_l5            ('0),
-      .i_l5_blank      (1'b0),
-      .i_sample_restart(fe_evt.sample_restart),
-      .o_l1_pair_valid (l1_pair_valid),
-      .o_l1_pair       (l1_pair),
-      .o_l1_pair_sc    (l1_pair_sc),
-      .o_l5_pair_valid (l5_pair_valid),
-      .o_l5_pair       (l5_pair),
-      .o_l5_pair_sc    (l5_pair_sc),
-      .i_cap_start     (cap_start),
-      .o_cap_busy      (cap_busy),
-      .o_cap_done      (cap_done),
-      .o_cap_abort     (cap_abort),
-      .o_cap_sc        (cap_sc),
-      .o_snap_we       (snap_we),
-      .o_snap_addr     (snap_addr),
-      .o_snap_wdata    (snap_wdata)
-  );
-
-  // Configuration
-  function automatic int arg(string name, int fallback);
-    int value;
-    if ($value$plusargs({name, "=%d"}, value)) return value;
-    return fallback;
-  endfunction
+  // Trials FIRST to FIRST + COUNT - 1, one per path. A path is a whole sample
+  // path of its own, so every trial runs exactly as it would alone, and the
+  // paths share only the clocks and the scheduling cost of each edge.
+  int first_trial;
+  int count;
+  logic [PATHS-1:0] active;
+  logic [PATHS-1:0] done;
+  logic [PATHS-1:0] failed;
 
   initial begin
-    fe_cfg                          = '0;
-    fe_cfg[BAND_L1].dc_shift        = 4'(arg("DC_SHIFT", 10));
-    fe_cfg[BAND_L1].agc_manual      = 8'd128;
-    fe_cfg[BAND_L1].agc_win_log2    = 4'd10;
-    fe_cfg[BAND_L1].agc_blank_limit = 8'd128;
-    fe_cfg[BAND_L1].stuck_win_log2  = 4'd10;
-
-    imit_cfg                        = '0;
-    imit_cfg.blank_en               = 1'(arg("BLANK_EN", 0));
-    imit_cfg.blank_thresh           = 9'(arg("BLANK_T", 100));
-    imit_cfg.blank_holdoff          = 8'(arg("HOLDOFF", 4));
-    imit_cfg.notch_en               = NUM_NOTCH'(arg("NOTCH_EN", 0));
-    imit_cfg.notch_track            = NUM_NOTCH'(arg("NOTCH_TRACK", 0));
-    imit_cfg.notch_mu_log2          = 4'(arg("MU", 4));
-    imit_cfg.notch_rho_log2         = 4'(arg("RHO", 6));
-
-    dec_cfg                         = '0;
-    dec_cfg.l1_trk.rq_target        = 16'd5160;
-    dec_cfg.l1_trk.rq_loop_log2     = 4'd4;
-    dec_cfg.l1_acq.rq_target        = 16'(arg("RQ_TARGET", 5160));
-    dec_cfg.l1_acq.rq_loop_log2     = 4'(arg("RQ_LOG2", 4));
+    if (!$value$plusargs("TRIAL=%d", first_trial)) first_trial = 0;
+    if (!$value$plusargs("COUNT=%d", count)) count = 1;
+    if (count < 1 || count > int'(PATHS)) $fatal(1, "COUNT=%0d, the harness has %0d paths", count, PATHS);
+    for (int p = 0; p < int'(PATHS); p++) active[p] = p < count;
   end
 
-  // Run one trial
-  int unsigned cycle = 0;
-  always @(posedge core_clk) cycle <= cycle + 1;
-
-  logic [SC_W-1:0] mark_sc = '0;
-  int              marks = 0;
-  always @(posedge core_clk) begin
-    if (fe_valid && fe_tmark) begin
-      mark_sc <= sc;
-      marks   <= marks + 1;
-    end
-  end
-
-  always @(posedge core_clk) begin
-    cap_start <= 1'b0;
-    if (fe_valid && sc == SC_W'(CAP_REQUEST_SC)) cap_start <= 1'b1;
+  for (genvar p = 0; p < PATHS; p++) begin : g_path
+    tb_stats_fe_path #(
+        .INDEX(p)
+    ) u_path (
+        .i_core_clk    (core_clk),
+        .i_sample_clk  (sample_clk),
+        .i_core_rst_n  (core_rst_n_in),
+        .i_sample_rst_n(sample_rst_n_in),
+        .o_done        (done[p]),
+        .o_failed      (failed[p])
+    );
   end
 
   initial begin
-    int trial;
-    int snap_fd;
-    int words = 0;
-    int errors = 0;
-
-    if (!$value$plusargs("TRIAL=%d", trial)) trial = 0;
-    $readmemh($sformatf("adc_%04d.hex", trial), adc_file);
-    snap_fd = $fopen($sformatf("snap_%04d.hex", trial), "w");
-    if (snap_fd == 0) $fatal(1, "cannot write the snapshot file");
-
     repeat (8) @(posedge core_clk);
     core_rst_n_in   <= 1'b1;
     sample_rst_n_in <= 1'b1;
 
-    while (!cap_done) begin
-      @(posedge core_clk);
-      if (snap_we) begin
-        if (int'(snap_addr) != words) begin
-          $error("snapshot word %0d written at address %0d", words, snap_addr);
-          errors++;
-        end
-        $fwrite(snap_fd, "%064h\n", snap_wdata);
-        words++;
-      end
-      if (cap_abort || fe_evt.samples_lost) begin
-        $error("capture aborted or samples lost at SC %0d", sc);
-        errors++;
-      end
-      if (adc_index >= MAX_SAMPLES) begin
-        $display("TEST FAILED: ADC file ran out before the capture finished");
-        $fatal(1, "ADC file too short");
-      end
-    end
-    $fclose(snap_fd);
-
-    begin
-      int log_fd;
-      log_fd = $fopen($sformatf("fe_%04d.txt", trial), "w");
-      $fwrite(log_fd, "mark_index %0d\nmark_sc %0d\nmarks %0d\ncap_sc %0d\nwords %0d\n",
-              MARK_INDEX, mark_sc, marks, cap_sc, words);
-      $fwrite(log_fd, "notch_freq %0d %0d\nnotch_depth %0d %0d\nblank_count %0d\n",
-              $signed(imit_status.notch_freq[0]), $signed(imit_status.notch_freq[1]),
-              imit_status.notch_depth[0], imit_status.notch_depth[1], imit_status.blank_count);
-      $fwrite(log_fd, "acq_level %0d\ncycles %0d\n", dec_status.l1_acq_level, cycle);
-      $fclose(log_fd);
-    end
-
-    if (words != SNAP_WORDS || marks != 1) begin
-      $display("TEST FAILED: %0d words, %0d time marks", words, marks);
-    end else if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-    end else begin
-      $display("trial %0d captured from SC %0d in %0d cycles", trial, cap_sc, cycle);
-      $display("TEST PASSED");
-    end
+    wait ((done | ~active) == '1);
+    if ((failed & active) != '0) $display("TEST FAILED: trials %b of %0d from %0d", failed & active, count,
+                                          first_trial);
+    else $display("TEST PASSED");
     $finish;
   end
 
