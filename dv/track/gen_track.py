@@ -58,7 +58,8 @@ def write_stream(stream, args):
     count = 2 * pairs
 
     par = dict(pairs=pairs, channels=channels, meas_first_sc=sig.PAIR_SC * START_PAIR,
-               meas_count=meas_count, meas_pairs=sig.MS_PAIRS, pair_cycles=args.pair_cycles)
+               meas_count=meas_count, meas_pairs=sig.MS_PAIRS, pair_cycles=args.pair_cycles,
+               l5_pairs=args.l5_pairs)
     truths = []
     total = np.zeros(count, dtype=np.complex128)
     level = sig.amplitude(args.cn0)
@@ -153,6 +154,8 @@ def main():
     parser.add_argument("--ms", type=int, default=300, help="measured window")
     parser.add_argument("--settle-ms", type=int, default=0, help="tracking before the measured window")
     parser.add_argument("--pair-cycles", type=int, default=20, help="core cycles per L1 pair")
+    parser.add_argument("--l5-pairs", type=int, choices=(1, 5), default=5,
+                        help="blank L5 pairs landed per L1 pair, since no L5 channel is enabled")
     parser.add_argument("--cn0", type=float, default=30.0)
     parser.add_argument("--ramp", type=float, default=20.0)
     parser.add_argument("--signal", choices=("ca", "e1"), default="ca",

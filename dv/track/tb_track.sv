@@ -10,6 +10,9 @@ module tb_track;
 
   // An input sample every third cycle gives an L1 pair every 60 cycles and an L5 pair every 12.
   // A stream's pair_cycles runs the sample side faster, which a few enabled channels leave room for.
+  // No L5 channel is enabled here, so every L5 pair is blank, and a stream's l5_pairs may land one
+  // per L1 pair instead of five. Each L5 pass then costs the scheduler a fifth as often, which lets
+  // six L1 channels take a pair every 12 cycles.
   localparam int unsigned PAIR_CYCLES = MIN_SAMPLE_GAP * L1_PAIR_SAMPLES;
   localparam int unsigned L5_PER_L1 = L1_PAIR_SAMPLES / L5_PAIR_SAMPLES;
   localparam int unsigned SETTLE_CYCLES = 8000;
@@ -222,6 +225,7 @@ module tb_track;
   longint pair_index = 0;
   int frame_cycle = 0;
   int pair_cycles = PAIR_CYCLES;
+  int l5_pairs = L5_PER_L1;
   int l5_cycles = PAIR_CYCLES / L5_PER_L1;
 
   task automatic read_params(input string name);
@@ -331,8 +335,10 @@ module tb_track;
     meas_count = par["meas_count"];
     meas_pairs = par["meas_pairs"];
     if (par.exists("pair_cycles")) pair_cycles = int'(par["pair_cycles"]);
-    if (pair_cycles < 10 || pair_cycles % L5_PER_L1 != 0) $fatal(1, "pair_cycles %0d", pair_cycles);
-    l5_cycles = pair_cycles / L5_PER_L1;
+    if (par.exists("l5_pairs")) l5_pairs = int'(par["l5_pairs"]);
+    if (l5_pairs != 1 && l5_pairs != int'(L5_PER_L1)) $fatal(1, "l5_pairs %0d", l5_pairs);
+    if (pair_cycles < 10 || pair_cycles % l5_pairs != 0) $fatal(1, "pair_cycles %0d", pair_cycles);
+    l5_cycles = pair_cycles / l5_pairs;
 
     // A short run of the first milliseconds only
     if ($value$plusargs("LIMIT_MS=%d", limit_ms) && limit_ms + 1 < meas_count) begin
@@ -440,7 +446,8 @@ module tb_track;
       if (frame_cycle % l5_cycles == l5_cycles - 1) begin
         l5_pair_valid <= 1'b1;
         l5_pair       <= '{s1: BLANK_SAMPLE, s0: BLANK_SAMPLE};
-        l5_pair_sc    <= SC_W'(L1_PAIR_SAMPLES * pair_index + L5_PAIR_SAMPLES * (frame_cycle / l5_cycles));
+        l5_pair_sc    <= SC_W'(L1_PAIR_SAMPLES * pair_index
+                               + L5_PAIR_SAMPLES * (L5_PER_L1 / l5_pairs) * (frame_cycle / l5_cycles));
       end
       if (frame_cycle == pair_cycles - 1) begin
         smp3_t first;

@@ -105,8 +105,9 @@ def signal(traj, chips, bits, bit_offset, count, level):
     m = np.arange(count + 1, dtype=np.float64)
     edges = traj.code(m / TRACK_RATE)
     start, end = edges[:-1], edges[1:]
-    first = np.floor(start)
-    second = np.floor(end)
+    floors = np.floor(edges)
+    first = floors[:-1]
+    second = floors[1:]
     weight = np.where(second > first, (end - second) / (end - start), 0.0)
 
     def chip_value(index):
@@ -115,7 +116,9 @@ def signal(traj, chips, bits, bit_offset, count, level):
         data = bits[np.floor_divide(period + bit_offset, BIT_MS) + 1]
         return (1.0 - 2.0 * chips[np.mod(index, CA_CHIPS)]) * data
 
-    code = (1.0 - weight) * chip_value(first) + weight * chip_value(second)
+    # Each sample's second chip is the next sample's first, so the chips are looked up once
+    values = chip_value(floors)
+    code = (1.0 - weight) * values[:-1] + weight * values[1:]
     phase = traj.carrier((m[:-1] + 0.5) / TRACK_RATE)
     return level * code * np.exp(2j * np.pi * phase)
 
