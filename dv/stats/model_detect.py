@@ -36,6 +36,13 @@ def ms_cells(x, replica_fft):
     return spectrum
 
 
+def near_cells(x, replica, bins):
+    """The same cells as ms_cells for a few code bins only, shape (64, len(bins)), by direct correlation."""
+    index = (np.arange(M)[None, :] + np.asarray(bins)[:, None]) % M
+    partials = (x[None, :] * replica[index]).reshape(len(bins), PARTIALS, PARTIAL).sum(axis=2)
+    return np.fft.fft(partials, n=FFT_N, axis=1).T
+
+
 def search_cells(spectra, first_ms, count):
     return sum(np.abs(spectra[ms]) ** 2 for ms in range(first_ms, first_ms + count))
 
@@ -75,7 +82,7 @@ def quantizer_efficiency():
     return mean_xq ** 2 / mean_q2
 
 
-def signal_lambdas(truth, replica_fft):
+def signal_lambdas(truth, replica):
     """Noncentrality of the search cells around the truth and of each verification test."""
     a_tests, _, v_ms = truth["tests"]
     nc = truth["nc"]
@@ -90,7 +97,7 @@ def signal_lambdas(truth, replica_fft):
     search = np.zeros((3, 3))
     tests = np.zeros((a_tests, 3, 3))
     for ms in range(nc + a_tests * v_ms):
-        power = np.abs(ms_cells(s[ms * M:(ms + 1) * M], replica_fft)[np.ix_(dopps, near)]) ** 2 * scale
+        power = np.abs(near_cells(s[ms * M:(ms + 1) * M], replica, near)[dopps]) ** 2 * scale
         if ms < nc:
             search += power
         else:
@@ -98,7 +105,7 @@ def signal_lambdas(truth, replica_fft):
     return search, tests
 
 
-def theory_trial(truth, replica_fft, eta):
+def theory_trial(truth, replica, eta):
     """Parallel search of "Performance of low-complexity code acquisition for direct-sequence spread
     spectrum systems" (Yu and Collings), section 3.1: maximum selection with every cell taken as
     independent, a second chance when one noise cell beats the signal, then B of A tests."""
@@ -109,7 +116,7 @@ def theory_trial(truth, replica_fft, eta):
     noise_cdf = gamma.cdf(y, nc, scale=2)
     noise_max = noise_cdf ** cells
     noise_second = noise_max + cells * (1 - noise_cdf) * noise_cdf ** (cells - 1)
-    search, tests = signal_lambdas(truth, replica_fft)
+    search, tests = signal_lambdas(truth, replica)
     hit_cdf = np.prod([ncx2.cdf(y, 2 * nc, eta * lam) for lam in search.ravel()], axis=0)
     hit_pdf = np.gradient(hit_cdf, y)
     selected = integrate.trapezoid(hit_pdf * noise_second, y)
@@ -121,7 +128,8 @@ def theory_trial(truth, replica_fft, eta):
 
 
 def model_trial(truth):
-    replica_fft = np.fft.fft(half_chip_replica(truth["prn"]))
+    replica = half_chip_replica(truth["prn"])
+    replica_fft = np.fft.fft(replica)
     levels = sig.snapshot_levels(sig.read_snapshot(f"snap_{truth['trial']:04d}.hex"))
     a_tests, _, v_ms = truth["tests"]
     spectra = [ms_cells(levels[ms * M:(ms + 1) * M], replica_fft)
@@ -130,7 +138,7 @@ def model_trial(truth):
     code0, dopp0 = round(truth["code_bin"]) % M, round(truth["dopp_bin"])
     hit = (verified is not None and min((verified[0] - code0) % M, (code0 - verified[0]) % M) <= 1
            and abs(verified[1] - dopp0) <= 1)
-    return hit, theory_trial(truth, replica_fft, quantizer_efficiency())
+    return hit, theory_trial(truth, replica, quantizer_efficiency())
 
 
 def report(truths, rtl_rate=None, jobs=3):
@@ -149,8 +157,7 @@ def report(truths, rtl_rate=None, jobs=3):
 
 
 def theory_at(truth, cn0):
-    replica_fft = np.fft.fft(half_chip_replica(truth["prn"]))
-    return theory_trial(dict(truth, cn0=cn0), replica_fft, quantizer_efficiency())
+    return theory_trial(dict(truth, cn0=cn0), half_chip_replica(truth["prn"]), quantizer_efficiency())
 
 
 def main():
