@@ -258,7 +258,8 @@ def main():
     parser.add_argument("--fe-plusargs", default="")
     parser.add_argument("--model", action="store_true", help="print the float model prediction too")
     parser.add_argument("--standalone", action="store_true",
-                        help="sample path trials outside the test runner: build the harness and run trial 0 too")
+                        help="sample path trials outside the test runner: build the harness and run the first "
+                        "trials too")
     args = parser.parse_args()
 
     truths = json.load(open("truth.json"))
