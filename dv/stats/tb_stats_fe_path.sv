@@ -259,14 +259,17 @@ module tb_stats_fe_path #(
     end
   end
 
+  // The notch words are copied out first, because the simulator printed the second one shifted
+  // left by 16 bits when it was selected from the status struct inside this task
   task automatic finish_trial();
     int log_fd;
+    logic signed [NOTCH_F_W-1:0] freq[NUM_NOTCH];
+    for (int n = 0; n < NUM_NOTCH; n++) freq[n] = imit_status.notch_freq[n];
     $fclose(snap_fd);
     log_fd = $fopen($sformatf("fe_%04d.txt", trial), "w");
     $fwrite(log_fd, "mark_index %0d\nmark_sc %0d\nmarks %0d\ncap_sc %0d\nwords %0d\n", MARK_INDEX,
             mark_sc, marks, cap_sc, words);
-    $fwrite(log_fd, "notch_freq %0d %0d\nnotch_depth %0d %0d\nblank_count %0d\n",
-            $signed(imit_status.notch_freq[0]), $signed(imit_status.notch_freq[1]),
+    $fwrite(log_fd, "notch_freq %0d %0d\nnotch_depth %0d %0d\nblank_count %0d\n", freq[0], freq[1],
             imit_status.notch_depth[0], imit_status.notch_depth[1], imit_status.blank_count);
     $fwrite(log_fd, "acq_level %0d\ncycles %0d\n", dec_status.l1_acq_level, cycle);
     $fclose(log_fd);
