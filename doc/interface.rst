@@ -686,7 +686,7 @@ at or above ``E1_JUMP_LIMIT`` the loop asks for a half-chip move towards the
 stronger tap and clears the counter. gnl_trk makes the move by raising or
 lowering the code rate by ``JUMP_RATE`` (524,801, which is 2^31 / 4,092
 rounded) for exactly one dump interval, so no chip is skipped or repeated and
-the replica moves by half a chip to within 0.0003 chip. The correlation record
+the replica moves by half a chip to within 0.0004 chip. The correlation record
 of the dump whose interval held the move has ``jump`` set with the direction,
 and only such a move is counted in ``jumps``. A limit of 0 turns the moves
 off. The loop specification gives the false-move interval on the main peak at

@@ -428,8 +428,11 @@ includes JUMP_RATE), and at the closing boundary s0 still runs at the moved
 rate and s1 at the new one. Over a moved interval of N samples the replica
 moves N x JUMP_RATE / 2^32 chip further than at the applied rate. An L1
 interval of 1,023 chips has N = 4,092 at zero Doppler, which gives 0.5000005
-chip, and the Doppler range changes N by at most one sample, so the move is
-half a chip to within 0.0003 chip. The dump of that interval has ``jump``
+chip. The moved rate itself shortens an early interval to about 4,090
+samples and lengthens a late one to about 4,094, and the start fraction and
+the Doppler range add one sample either way, so N lies between 4,089 and
+4,095 and the move is half a chip to within 0.0004 chip (0.49963 to
+0.50037). The dump of that interval has ``jump``
 set with the direction, and a measurement record inside the interval shows
 the code rate with the move. A start clears the flag.
 

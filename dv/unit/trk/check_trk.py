@@ -177,7 +177,7 @@ def check_e1_phase(chk, exp, dumps, meas):
             continue
         distance = samples * tm.JUMP_RATE / 2 ** 32
         print(f"{name}: interval {interval} moved over {samples} samples, {distance:.7f} chip")
-        if abs(distance - 0.5) > 0.0003:
+        if abs(distance - 0.5) > 0.0004:
             errs.append(f"{name}: the move of interval {interval} is {distance:.7f} chip")
     if str(chk["ms_count"]) in chk["moved"]:
         print(f"{name}: measured inside the moved interval {chk['ms_count']}, code rate {m[0]['code_rate']:#x}")
