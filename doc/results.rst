@@ -37,7 +37,7 @@ the level loop's target (7.87% of the values in the outer levels).
 The interference snapshots go through the sample path instead. The front-end
 harness (``tb_stats_fe``) runs gnl_fe, gnl_imit and gnl_dec on L1 (built with
 EN_L5 = 0, since only L1 reaches the snapshot) with the sample clock a little
-slower than a third of the core clock. It plays a 4-bit ADC file from
+slower than a third of the core clock. It plays a binary 4-bit ADC file from
 ``gen_fe_trials.py``, in which every code is the floor of the input in ADC
 steps clipped to -8 to 7, and each input sample averages the signal over its
 own 24 ns. The harness asks for a capture at SC 60,000 (so the
@@ -45,6 +45,9 @@ capture starts at SC 81,840, after 2 ms of settling) and writes the snapshot
 words that gnl_dec sends to its snapshot port. A time mark on ADC sample 2,000
 gives the SC of a known input sample, from which the true code bin of the
 capture is computed. The acquisition harness then searches that file.
+One simulation of the harness runs four trials side by side, each with its
+own sample path, reset synchronizers and files on shared clocks, which costs
+about 60% of four single runs and gives the same snapshots.
 
 A trial counts as a detection when the record says ACQ_VERIFIED and the
 verified peak lies within one code bin and one Doppler bin of the truth. The
@@ -198,7 +201,7 @@ had 67 to 553 cells above twice the floor against 32.1 for noise. So with
 and the closed form does not hold until the DC loop is fixed.
 
 The model test takes about 25 CPU seconds. A pulse search costs about 8
-CPU seconds in the two harnesses, so the CI test runs four of them (32 CPU
+CPU seconds in the two harnesses, so the CI test runs four of them (27 CPU
 seconds in all), and the 100-search run is left outside CI. Four searches
 are too few to show the false verifications themselves, but the steady-cell
 count fails on every one of them, so ``stats_acq_false_pulse`` fails until

@@ -31,12 +31,13 @@ window holds about 98% of the steady variance at the bandwidth we measure at
 30 dB-Hz (1.08 Hz, below).
 
 The harness is built with 8 L1 channels and one L5 channel, with the
-default ``EN_L5 = 1`` and ``EN_MPMON = 1``, and pairs enter gnl_trk every 20
-cycles, three times faster than the fastest front-end rate. Blanked L5 pairs
-arrive every 4 cycles, because a measurement epoch in this build ends only
-after both bands' passes. Six channels need 7 cycles per L1 pass, so the
-datapath keeps up, and the harness checks that no pair ring overruns, no dump
-is dropped and no loop update is late.
+default ``EN_L5 = 1`` and ``EN_MPMON = 1``, and L1 pairs enter gnl_trk every
+12 cycles, five times faster than the fastest front-end rate. No L5 channel
+is enabled, so each L1 pair is followed by one blanked L5 pair at the same SC,
+because a measurement epoch in this build ends only after both bands' passes.
+Six channels need 7 cycles per L1 pass, so the datapath keeps up, and the
+harness checks that no pair ring overruns, no dump is dropped and no loop
+update is late. At 10 cycles the L1 ring overruns.
 
 The samples come from ``dv/track/track_signal.py``. Every 4.092 Msps sample
 is the mean of the signal over its own interval, which is what gnl_dec's
@@ -549,13 +550,11 @@ test's own configuration) on the bit-exact model to get the bandwidth. It
 prints a line per run and the summary. The pull-in test runs its single
 stream as the test's own simulation and only analyses it afterwards.
 
-An 800 ms stream is 33 million core cycles. With the harness built at -O2
+An 800 ms stream is 19.7 million core cycles. With the harness built at -O2
 with link-time optimization (see the CI section of the verification plan),
-``make test-track_30dbhz`` took 257 CPU seconds pinned to two loaded cores,
-against 336 for the same streams at -O1, with identical records. Earlier
-runs at -O1 on the shared 8-core machine under a load of about 15 took 6.8
-and 7.0 minutes of wall time for track_30dbhz and track_30dbhz_fll (389 and
-350 CPU seconds), and the pull-in test half a minute.
+``make test-track_30dbhz`` took 205 CPU seconds pinned to two cores of the
+loaded 8-core machine, with the same records as at the slower pair rate
+before (319 CPU seconds).
 
 .. code-block:: text
 
