@@ -381,6 +381,28 @@ def schedule(tasks, jobs, report):
                         ready.append(waiting)
 
 
+def in_turn(tasks, order, builds, report):
+    """Run the tests one at a time in the given order and return the tasks that ran.
+
+    A testbench is built when the first test that needs it comes up, so the
+    tests after a failure cost nothing. A build that fails stops the run like
+    a failing test. A test stopped by its wall-clock limit does not.
+    """
+    rank = {name: i for i, name in enumerate(order)}
+    ran = []
+    for task in sorted((t for t in tasks if t.kind == "test"), key=lambda t: rank.get(t.name, len(rank))):
+        for build in task.needs:
+            if build.key not in builds:
+                ran.append(build)
+                report(build, build.action(build))
+        ran.append(task)
+        result = task.action(task)
+        report(task, result)
+        if not result[0] and not task.usage.timed_out:
+            break
+    return ran
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*")
@@ -404,6 +426,10 @@ def main():
     parser.add_argument("--timeout", type=int, help="wall-clock limit of every test, in seconds")
     parser.add_argument("--tidy", action="store_true",
                         help="remove the outputs over 1 MiB of every test that passes, other than logs and counters")
+    parser.add_argument("--until-fail", action="store_true",
+                        help="run the named tests one at a time in the order given, building each testbench "
+                             "when a test first needs it, and stop after the first test that fails other than "
+                             "by its wall-clock limit")
     args = parser.parse_args()
 
     tests = find_tests(args.tests, set(d.rstrip("/") for d in args.skip_dir),
@@ -496,7 +522,10 @@ def main():
                 build.priority = max(build.priority, build.seconds + task.seconds)
         tasks.append(task)
 
-    schedule(tasks, args.jobs, report)
+    if args.until_fail:
+        tasks = in_turn(tasks, args.tests, builds, report)
+    else:
+        schedule(tasks, args.jobs, report)
     write_times(times_file, tasks)
     for kind in ("build", "test"):
         done = [t for t in tasks if t.kind == kind]

@@ -4,6 +4,8 @@
 A mutant is killed when one of its tests fails in simulation (an assertion,
 a self-check or the testbench's cycle watchdog). A mutant whose copy does not
 build, or whose run hits the wall-clock limit, is counted as not killed.
+A row's tests run one at a time, cheapest first by the last make test, and
+the first kill ends the row.
 Rows of units listed in waived.tsv with a reason are reported but not counted.
 """
 
@@ -63,16 +65,32 @@ def mutated(source, row):
     return "".join(text)
 
 
-def run_mutant(row, build):
+def test_costs(times):
+    """Expected CPU seconds of each test, from a test run's record, else its cpu= field."""
+    sys.path.insert(0, str(ROOT / "dv" / "bin"))
+    import run_tests
+    costs = {t["name"]: float(t["cpu"]) for t in run_tests.find_tests([]) if "cpu" in t}
+    costs.update({name: cpu for (kind, name), cpu in run_tests.read_times(times).items() if kind == "test"})
+    return costs
+
+
+def in_cost_order(tests, costs):
+    """The row's tests, cheapest first, in table order where the cost is not known."""
+    known = [costs.get(t) for t in tests]
+    default = max([c for c in known if c is not None], default=0.0)
+    return sorted(tests, key=lambda t: costs.get(t, default))
+
+
+def run_mutant(row, build, costs):
     """Run one row in its own copy, keep the runner's output as ID.log, and remove the copy."""
     work = build / row["id"]
     try:
-        return check_mutant(row, work, build)
+        return check_mutant(row, work, build, costs)
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
 
-def check_mutant(row, work, build):
+def check_mutant(row, work, build, costs):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -81,7 +99,7 @@ def check_mutant(row, work, build):
     if text is None:
         return row["id"], "stale", "the line is gone from the file"
     target.write_text(text)
-    tests = [t for t in row["tests"].split(",") if t]
+    tests = in_cost_order([t for t in row["tests"].split(",") if t], costs)
     if not tests:
         return row["id"], "no-test", "no test named"
     # Rows on the loop engine's table name its assembler source, so the
@@ -90,9 +108,10 @@ def check_mutant(row, work, build):
     if table.returncode != 0:
         return row["id"], "build-error", "the mutant's micro-operation table does not assemble"
     # Counters on, as in make test, so the copy's build differs from the
-    # tree's only where the fault is and the compiler cache serves the rest
+    # tree's only where the fault is and the compiler cache serves the rest.
+    # The tests run cheapest first, and the first kill ends the row.
     proc = subprocess.run([sys.executable, "dv/bin/run_tests.py", "--jobs", "2", "--coverage",
-                           "--build", str(work / "build"), *tests],
+                           "--until-fail", "--build", str(work / "build"), *tests],
                           cwd=work, capture_output=True, text=True)
     out = proc.stdout
     (build / f"{row['id']}.log").write_text(out + proc.stderr)
@@ -118,6 +137,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
+    parser.add_argument("--times", help="times.tsv of a test run, for the order of each row's tests "
+                                        "(by default that of make test beside the build folder)")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -133,10 +154,11 @@ def main():
         rows = [r for r in rows if r["id"] in args.ids]
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    costs = test_costs(pathlib.Path(args.times) if args.times else build.parent / "tests" / "times.tsv")
 
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, detail in pool.map(lambda r: run_mutant(r, build), rows):
+        for ident, verdict, detail in pool.map(lambda r: run_mutant(r, build, costs), rows):
             if verdict in ("killed", "equivalent"):
                 passed += 1
             elif ident in waived:
