@@ -10,7 +10,8 @@ multiclock on
 
 [engines]
 prove: abc pdr
-cover: smtbmc yices
+# Bitwuzla reached both covers at the same steps in 40% of Yices' CPU time
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS -DRESTART_ROUNDS=72 -DWORD_ROUNDS=18 gnl_sync_bit_skew.sv gnl_sync_req_ack.sv gnl_req_ack_check.sv --top gnl_req_ack_check

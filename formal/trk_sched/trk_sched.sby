@@ -12,9 +12,10 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc yices
-bound: smtbmc yices
-cover: smtbmc yices
+# Bitwuzla took a quarter of the CPU time that Yices took on every task here
+prove: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS gnl_pkg.sv gnl_trk_pkg.sv gnl_trk_sched.sv gnl_trk_sched_check.sv --top gnl_trk_sched_check
