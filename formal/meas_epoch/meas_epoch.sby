@@ -17,7 +17,8 @@ trk_cover: depth 30
 latch: abc pdr
 latch_cover: smtbmc yices
 trk: smtbmc yices
-trk_cover: smtbmc yices
+# Yices without unrolled functions reached the same covers in 80% of the CPU time
+trk_cover: smtbmc --nounroll yices
 
 [script]
 latch: read_slang -DSYNTHESIS gnl_pkg.sv gnl_reg_pkg.sv gnl_ram_pkg.sv gnl_ram_1r1w.sv gnl_time_base.sv gnl_meas_latch_check.sv --top gnl_meas_latch_check
