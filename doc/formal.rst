@@ -709,6 +709,29 @@ req_ack      prove         WIDTH 2                 abc pdr          unbounded   
 req_ack      cover         WIDTH 2                 smtbmc yices     60 steps    pass, 194 s (96)
 ===========  ============  ======================  ===============  ==========  ===================
 
+Seven tasks have since moved to other engines to save CPU time in CI. Every
+mode, depth and property is unchanged, and each cover is reached at the
+same step as before. The table compares the CI run of the release tree with
+one ``make formal FORMAL_JOBS=2`` on the new engines, both on the loaded
+8-core machine (load average about 20), in CPU seconds. Unchanged tasks
+moved by -30% to +25% between these two runs, so the smaller differences
+are noise.
+
+============  ============  ======================  ===========================  ======  =====
+Proof         Task          Engine before           Engine now                   Before  After
+============  ============  ======================  ===========================  ======  =====
+fifo_order    skew          smtbmc yices            smtbmc bitwuzla              21      10
+fifo_order    free          smtbmc yices            smtbmc bitwuzla              13      6
+trk_sched     prove         smtbmc yices            smtbmc bitwuzla              30      8
+trk_sched     bound         smtbmc yices            smtbmc bitwuzla              41      8
+trk_sched     cover         smtbmc yices            smtbmc bitwuzla              16      4
+meas_epoch    trk_cover     smtbmc yices            smtbmc --nounroll yices      237     210
+req_ack       cover         smtbmc yices            smtbmc bitwuzla              81      35
+============  ============  ======================  ===========================  ======  =====
+
+The whole run on the new engines took 854 CPU seconds. The figures of the
+release run below are from the old engines.
+
 The whole run gives the figures below. They matter most for CI on a
 two-core machine.
 
