@@ -974,7 +974,12 @@ drawn, so the loop engine's rows name its assembler source
 mutant's copy.
 
 ``dv/mutants/run.py`` applies a row to a copy of the tree and runs the row's
-tests there. The row is killed when one of them fails in simulation, by its
+tests there, one at a time and cheapest first by the times of the last ``make
+test`` (``build/tests/times.tsv``, else the ``cpu=`` fields), and it stops at
+the first kill. Each row names the tests that killed it in the last run of
+the whole table with every test it then named, so a row usually runs one
+test. The copy is removed after its run, and the runner's output is kept as
+``build/mutants/ID.log``. The row is killed when one of its tests fails in simulation, by its
 self-check, an assertion or the testbench's cycle watchdog. A copy that does
 not build, or a test stopped by its wall-clock limit, is not a kill. A row
 that survives must be proved equivalent (``dv/mutants/equiv.py``, rows
@@ -1030,14 +1035,18 @@ port connections.
 Results
 ~~~~~~~
 
-``make mutants`` ran the whole table of 66 rows on the final E1 RTL. 62 rows
-were killed, M06 was proved equivalent with eqy, and M14 and M21 survived and
-are waived (``waived.tsv``). M88 survived, so the step failed. M88 has since
-been proved equivalent with a miter (see below), and ``run.py`` given M88 and
-M06 alone reports both equivalent. The rest of the table was not run again
-after that. Each row ran
-against every test it names, and the table gives those that failed, so a
-named test that is not listed passed.
+``make mutants`` ran the whole table of 66 rows on the final E1 RTL, each
+row against every test it then named, and the table gives those that failed,
+so a named test that is not listed passed. 62 rows were killed, M06 was proved
+equivalent with eqy, and M14 and M21 survived and are waived
+(``waived.tsv``). M88 survived that run and has since been proved equivalent
+with a miter (see below). The CI run of the release tree then passed all 66
+rows in the same way. With the rows cut down to the tests of this table and
+run cheapest first, ``make mutants JOBS=2`` pinned to two cores of the loaded
+8-core machine again gave 62 kills, M06 and M88 equivalent and M14 and M21
+waived, in 1,276 CPU seconds (883 in the 66 builds, 233 in the tests and
+about 160 in the proofs and copies), against about 1,900 for the old flow
+with the same compiler cache.
 
 =====  ====================  =====  ==============================  ============================================
 Row    File                  Line   Fault                           Failing tests
@@ -1082,7 +1091,7 @@ M37    gnl_fe_band.sv        247    ``1'b0`` to ``1'b1``            fe_dc_escape
 M38    gnl_fe_band.sv        93     ``&&`` to ``||``                fe_dc_escape_stuck,
                                                                     fe_dc_escape_limit, fe_basic
 M50    gnl_trk_replica.sv    70     ``!=`` to ``==``                trk_single_noisy
-M51    gnl_trk_replica.sv    193    ``==`` to ``!=``                trk_single_noisy
+M51    gnl_trk_replica.sv    193    ``==`` to ``!=``                trk_single_noisy, trk_e1_replica
 M52    gnl_trk_dp.sv         250    ``!=`` to ``==``                trk_e1_nco_commit, trk_e1_split,
                                                                     trk_e1_move_split, trk_e1_move_cfg
 M53    gnl_trk_replica.sv    72     ``1'b1`` to ``1'b0``            trk_single_noisy
@@ -1165,11 +1174,17 @@ at S2 and on two event outputs, and the row was reported not proved. We did
 not get a trace from reset for that copy, because a bounded run from reset
 was stopped at step 12 after more than ten minutes.
 
-M50, M51 and M53 were caught only on C/A channels. The four E1 tests named
-with them passed again in this run, and when ``trk_e1_mix`` and
-``trk_e1_nompmon`` were run on the same three mutants, they failed on a C/A
-dump first (M51 passed ``trk_e1_nompmon``), where the check stops. So we have
-not shown that a fault on these replica lines can be seen on an E1 channel.
+M50 and M53 sit in the C/A branch of the replica's edge and chip-select
+logic, which an E1 channel never takes, so a C/A test is the one that can
+catch them. Under either, all 18 E1 tests of the gnl_trk bench gave every E1
+channel's dumps bit for bit, and the three that failed did so on their C/A
+and L5 channels. M51 serves both signals. ``trk_e1_replica`` catches it on an
+E1 channel too, in the partial dump after a start. That test plays an E1-B
+and an E1-C channel on a noisy signal at code rates well off a quarter chip
+per sample, so that every overlap comes up, at two spacings each (from
++-85/256 to +-13/256 and from +-29/256 to +-64/256 by a configuration
+commit), and it checks every dump against the model and that each tap took
+every replica rule of the tracking specification at every weight.
 
 CI
 --
