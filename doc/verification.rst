@@ -492,6 +492,9 @@ trk_e1_nompmon           With EN_MPMON = 0 a start that names E1-C gives a C/A c
 trk_e1_tap_edges         Taps at a full chip early and late, the narrow pair at +-85 and +-13/256, and offsets
                          past the range that clamp to 256, at 0.25 and 0.45 chip per sample. The taps follow
                          the BOC(1,1) shape at 0, a third, a half and a whole chip.
+trk_e1_replica           E1-B and E1-C on a noisy signal at code rates off a quarter chip per sample, each at
+                         two spacings, every dump against the model. Every tap takes every replica rule
+                         (no edge, chip edge, mid-chip edge, each weight) and the invalid-chip cases at start.
 trk_e1_late_move         An update that skips a full dump arrives late carrying a move. The move applies at the
                          next boundary for one interval, and a move replaced by a newer update never applies.
 trk_e1_move_repeat       Moves in two intervals in a row, the same way and opposite ways. Each lasts one
