@@ -213,7 +213,33 @@ def write_sample_file(path, l1_i, l1_q, l5_i=None, l5_q=None, marks=()):
     for m in marks:
         mark[m] = 1
     table = np.stack([l1_i, l1_q, l5_i, l5_q, mark], axis=1)
-    np.savetxt(path, table, fmt="%d")
+    write_table(path, table)
+
+
+def write_table(path, table):
+    """The text np.savetxt(path, table, fmt="%d") writes, one line per row.
+
+    Long files hold few distinct rows, so each distinct row is formatted once.
+    savetxt formats every row on its own, which took most of a long generator's time.
+    """
+    if table.dtype.kind not in "iu" or not len(table):
+        np.savetxt(path, table, fmt="%d")
+        return
+    low = table.min(axis=0)
+    span = table.max(axis=0) - low + 1
+    key = np.zeros(len(table), dtype=np.int64)
+    scale = 1
+    for column in range(table.shape[1]):
+        key += (table[:, column] - low[column]) * scale
+        scale *= int(span[column])
+        if scale >= 2 ** 62:
+            np.savetxt(path, table, fmt="%d")
+            return
+    _, first, index = np.unique(key, return_index=True, return_inverse=True)
+    row_format = " ".join(["%d"] * table.shape[1]) + "\n"
+    text = np.array([row_format % tuple(row) for row in table[first].tolist()], dtype=object)
+    with open(path, "w") as out:
+        out.write("".join(text[index].tolist()))
 
 
 def read_sample_file(path):
