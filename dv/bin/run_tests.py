@@ -35,11 +35,13 @@ VERILATOR = [
 FAST_PATH = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 
 # A manifest line with opt=lto builds its testbench at -O2 with link-time
-# optimization, for the trial harnesses whose runs take many times their build.
-# Every assertion asks the runtime library's assertion control on every clock,
-# and only across the link can gcc inline that call. One interference trial of
-# tb_stats_fe then ran in half the CPU time. The runtime library is compiled the
-# same way, so these builds do not share its objects with the others.
+# optimization, for the trial harnesses and the default top-level testbench,
+# whose runs take many times their build. Every assertion asks the runtime
+# library's assertion control on every clock, and only across the link can gcc
+# inline that call. One interference trial of tb_stats_fe then ran in half the
+# CPU time, and top_track_one simulated in 108 CPU s against 128, for a top-level
+# build of 224 CPU s against 105. The runtime library is compiled the same way,
+# so these builds do not share its objects with the others.
 LINK_TIME = ["-MAKEFLAGS", "OPT_FAST='-O2 -flto' OPT_GLOBAL='-O2 -flto'",
              "-LDFLAGS", f"-O2 -flto={BUILD_CORES}"]
 OPTIMIZE = {"": FAST_PATH, "lto": LINK_TIME}
