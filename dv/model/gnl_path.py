@@ -127,12 +127,16 @@ def dc_removal(codes, shift):
     if not shift:
         # The loop is off and its estimate stays at zero
         return 16 * np.asarray(codes, dtype=np.int64)
-    loop = DcLoop(shift)
-    out = np.empty(len(codes), dtype=np.int64)
-    for n, code in enumerate(codes):
-        out[n] = loop.output(code)
-        loop.update(code, 0)
-    return out
+    # DcLoop's arithmetic on plain integers in one loop, because its method
+    # calls per sample took much of a long check's time
+    out = []
+    acc = 0
+    lagged = 0
+    for code in np.asarray(codes).astype(np.int64).tolist():
+        out.append(16 * code - ((lagged + 2 ** 14) >> 15))
+        lagged = acc
+        acc += (16 * code * 2 ** 15 - acc) >> shift
+    return np.array(out, dtype=np.int64)
 
 
 def dc_removal_blanked(ci, cq, shift, imit, win_log2=0, blank_limit=0):
