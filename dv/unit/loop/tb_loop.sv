@@ -116,16 +116,24 @@ module tb_loop
   int    resets = 0;
   longint unsigned watchdog = WATCHDOG;
 
-  function automatic void check(int port, string got);
-    string want;
+  // Out of line with the queue by reference. Indexed by a variable port inside the clocked monitor, the queues
+  // made the simulator build and free five temporary queues on every clock.
+  function automatic bit pop_expected(ref string expected[$], output string want);
+    if (expected.size() == 0) begin
+      return 1'b0;
+    end
+    want = expected.pop_front();
+    return 1'b1;
+  endfunction
+
+  function automatic void check(int port, bit found, string want, string got);
     checked++;
     $fdisplay(out_fd, "%s", got);
-    if (exp_q[port].size() == 0) begin
+    if (!found) begin
       errors++;
       $error("%s: unexpected %s", PORT_NAME[port], got);
       return;
     end
-    want = exp_q[port].pop_front();
     if (want != got) begin
       errors++;
       if (errors < 20) begin
@@ -144,50 +152,62 @@ module tb_loop
 
   // Monitors
   always @(posedge clk) begin
+    string got;
+    string want;
+    bit found;
+
     if (rst_n) begin
       if (upd_valid && upd_ready) begin
-        check(P_UPD, $sformatf(
-              "U %0d %0d %0d %0d %0d %0d %0d %0d",
-              upd.ch,
-              upd.gen,
-              upd.carr_rate,
-              upd.code_rate,
-              upd.jump,
-              upd.jump_dir,
-              upd.sec_known,
-              upd.sec_offset
-              ));
+        got = $sformatf(
+            "U %0d %0d %0d %0d %0d %0d %0d %0d",
+            upd.ch,
+            upd.gen,
+            upd.carr_rate,
+            upd.code_rate,
+            upd.jump,
+            upd.jump_dir,
+            upd.sec_known,
+            upd.sec_offset
+        );
+        found = pop_expected(exp_q[P_UPD], want);
+        check(P_UPD, found, want, got);
       end
       if (corr_valid) begin
-        check(P_CORR, $sformatf(
-              "K %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-              corr.dump.ch,
-              corr.dump.gen,
-              corr.dump.ms_count,
-              corr.locked,
-              corr.cn0,
-              corr.dump.sig,
-              corr.dump.quarter,
-              corr.dump.jump,
-              corr.dump.jump_dir
-              ));
+        got = $sformatf(
+            "K %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            corr.dump.ch,
+            corr.dump.gen,
+            corr.dump.ms_count,
+            corr.locked,
+            corr.cn0,
+            corr.dump.sig,
+            corr.dump.quarter,
+            corr.dump.jump,
+            corr.dump.jump_dir
+        );
+        found = pop_expected(exp_q[P_CORR], want);
+        check(P_CORR, found, want, got);
       end
       if (confirm_valid) begin
-        check(P_CONF, $sformatf("F %0d %0d", confirm.job, confirm.locked));
+        got = $sformatf("F %0d %0d", confirm.job, confirm.locked);
+        found = pop_expected(exp_q[P_CONF], want);
+        check(P_CONF, found, want, got);
       end
       if (start_valid && start_ready) begin
-        check(P_START, $sformatf(
-              "P %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-              start.job,
-              start.ch,
-              start.gen,
-              start.nco.carr_rate,
-              start.nco.code_rate,
-              start.nco.carr_phase,
-              start.nco.code_frac,
-              start.start_sc,
-              start.refused
-              ));
+        got = $sformatf(
+            "P %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            start.job,
+            start.ch,
+            start.gen,
+            start.nco.carr_rate,
+            start.nco.code_rate,
+            start.nco.carr_phase,
+            start.nco.code_frac,
+            start.start_sc,
+            start.refused
+        );
+        found = pop_expected(exp_q[P_START], want);
+        check(P_START, found, want, got);
       end
       if (stat_valid) begin
         string line;
@@ -218,7 +238,8 @@ module tb_loop
               stat.sec_chip
           )
         };
-        check(P_STAT, line);
+        found = pop_expected(exp_q[P_STAT], want);
+        check(P_STAT, found, want, line);
       end
     end
   end
