@@ -49,32 +49,47 @@ KINV = 39797
 TAP_E, TAP_P, TAP_L = 2, 3, 4
 
 
+# The helpers below run for every dump of every test, so they compare and mask rather than call max and min
 def sat(x, bits):
-    lo, hi = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
-    return max(lo, min(hi, x))
+    hi = (1 << (bits - 1)) - 1
+    if x > hi:
+        return hi
+    if x < -hi - 1:
+        return -hi - 1
+    return x
 
 
 def satu(x, bits):
-    return max(0, min((1 << bits) - 1, x))
+    if x < 0:
+        return 0
+    hi = (1 << bits) - 1
+    return hi if x > hi else x
 
 
 def s48(x):
-    return sat(x, 48)
+    if x > MAX48:
+        return MAX48
+    if x < MIN48:
+        return MIN48
+    return x
 
 
 def wrap48(x):
-    x &= (1 << 48) - 1
-    return x - (1 << 48) if x >> 47 else x
+    return ((x + (1 << 47)) & ((1 << 48) - 1)) - (1 << 47)
 
 
 def s32(x):
     """Low 32 bits as a signed value, as the multiplier reads its operands."""
-    x &= 0xFFFFFFFF
-    return x - (1 << 32) if x >> 31 else x
+    return ((x + 0x80000000) & 0xFFFFFFFF) - 0x80000000
 
 
 def mul(a, b, shift):
-    return s48((s32(a) * s32(b)) >> shift)
+    x = ((((a + 0x80000000) & 0xFFFFFFFF) - 0x80000000) * (((b + 0x80000000) & 0xFFFFFFFF) - 0x80000000)) >> shift
+    if x > MAX48:
+        return MAX48
+    if x < MIN48:
+        return MIN48
+    return x
 
 
 def mull(a, b):
