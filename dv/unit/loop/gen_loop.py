@@ -11,6 +11,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import loop_batch  # noqa: E402
 import loop_model as lm  # noqa: E402
 
 FS_L1 = 4.092e6
@@ -160,6 +161,14 @@ class Writer:
                 json.dump(extra, f, indent=1)
 
 
+def sinc(x):
+    """np.sinc of one value without its array handling, with NumPy's sine so that the value stays the same."""
+    y = math.pi * x
+    if y == 0:
+        y = float(np.finfo(float).eps)
+    return float(np.sin(y)) / y
+
+
 class SimChannel:
     """Correlator outputs of one channel, one millisecond per dump."""
 
@@ -194,34 +203,39 @@ class SimChannel:
         samples = fs * 1e-3
         f_nco = lm.s32(carr_rate) * fs / 2 ** 32
         df = self.dopp - f_nco
-        att = np.sinc(df * 1e-3)
+
+        att = sinc(df * 1e-3)
         ph = self.theta + df * 0.5e-3
         bit = 1
         if self.nh:
             bit = -1 if lm.NH20[(self.n + self.bit_offset) % 20] else 1
         elif self.data:
-            bit = self.bits[(self.n + self.bit_offset) // 20]
+            bit = int(self.bits[(self.n + self.bit_offset) // 20])
         d = {"ch": self.ch, "gen": gen, "band": self.band, "partial": int(partial),
              "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.ms_base + self.n,
              "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF,
              "code_frac": (self.n * 0x9E3779B9) % max(1, code_rate & 0xFFFFFFFF)}
         ti, tq = [], []
-        noise = self.rng.normal(0, self.sigma, 14) if self.fast_noise else None
+        noise = self.rng.normal(0, self.sigma, 14).tolist() if self.fast_noise else None
         if not self.noise:
             noise = [0.0] * 14
+        cos = math.cos(2 * math.pi * ph)
+        sin = math.sin(2 * math.pi * ph)
+        top = (1 << 23) - 1
+        scale = self.amp * self.gain * bit
         for k in range(7):
             r = max(0.0, 1.0 - abs(self.code_err - TAP_OFFSETS[k]))
             if self.amp_taps is not None:
                 r = self.amp_taps[k]
-            s = self.amp * self.gain * bit * r * att
+            s = scale * r * att
             if noise is None:
-                vi = s * math.cos(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
-                vq = s * math.sin(2 * math.pi * ph) + self.rng.normal(0, self.sigma)
+                vi = round(s * cos + float(self.rng.normal(0, self.sigma)))
+                vq = round(s * sin + float(self.rng.normal(0, self.sigma)))
             else:
-                vi = s * math.cos(2 * math.pi * ph) + noise[k]
-                vq = s * math.sin(2 * math.pi * ph) + noise[7 + k]
-            ti.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vi)))))
-            tq.append(int(max(-(1 << 23), min((1 << 23) - 1, round(vq)))))
+                vi = round(s * cos + noise[k])
+                vq = round(s * sin + noise[7 + k])
+            ti.append(top if vi > top else (-top - 1 if vi < -top - 1 else vi))
+            tq.append(top if vq > top else (-top - 1 if vq < -top - 1 else vq))
         d["tap_i"], d["tap_q"] = ti, tq
 
         # Advance one millisecond
@@ -986,7 +1000,7 @@ class SimE1Channel:
         samples = fs * 1e-3
         f_nco = lm.s32(carr_rate) * fs / 2 ** 32
         df = self.dopp - f_nco
-        att = np.sinc(df * 1e-3)
+        att = sinc(df * 1e-3)
         ph = self.theta + df * 0.5e-3
         true_chips = 1023 * (1 + self.dopp / F_L1)
         rate = code_rate & 0xFFFFFFFF
@@ -1014,8 +1028,8 @@ class SimE1Channel:
              "sc": 1000 * MS_SC + (self.n + 1) * MS_SC, "ms": self.ms_base + self.n,
              "carr_phase": int((self.theta % 1.0) * 2 ** 32) & 0xFFFFFFFF,
              "code_frac": (self.n * 0x9E3779B9) % max(1, rate),
-             "tap_i": [int(max(-clip - 1, min(clip, round(v)))) for v in vi],
-             "tap_q": [int(max(-clip - 1, min(clip, round(v)))) for v in vq],
+             "tap_i": np.minimum(np.maximum(np.rint(vi), -clip - 1), clip).astype(np.int64).tolist(),
+             "tap_q": np.minimum(np.maximum(np.rint(vq), -clip - 1), clip).astype(np.int64).tolist(),
              "sig": self.sig, "quarter": self.quarter, "jump": int(jump), "jump_dir": int(jump_dir),
              "sec_count": self.count}
 
@@ -1555,39 +1569,177 @@ def scenario_e1_bandwidth(args, w, rng):
     return dict(cn0=args.cn0, cfg=cfg, channels=truth, spacing=spacing, disc_scale=e1_disc_scale(spacing))
 
 
-def e1_slip_runs(w, rng, runs, args, cfg, spacing, sec_code):
+class E1Group:
+    """SimE1Channel on arrays, for channels that start together at the true code phase and take one dump each per
+    step. Each channel draws its setup and then its noise in the order of SimE1Channel, one batch after another,
+    so the taps are exactly those of the scalar channels played batch by batch."""
+
+    def __init__(self, rng, batch, sigs, draws, cn0_dbhz, steps, sec_code, sec_len, offsets):
+        setups, noise = [], []
+        for first in range(0, len(sigs), batch):
+            size = min(batch, len(sigs) - first)
+            for ch in range(size):
+                # Only the symbols that the steps reach are kept
+                setups.append(draws(first + ch) + (rng.choice([-1, 1], size=100000)[:steps // 4 + 1],))
+            noise.append(rng.standard_normal((steps, size, 7, 2)))
+        self.noise = np.concatenate(noise, axis=1)
+        self.sig = np.array(sigs, dtype=np.int64)
+        self.dopp = np.array([u[0] for u in setups])
+        self.ramp = np.array([u[1] for u in setups])
+        self.sec_chip = np.array([u[2] for u in setups], dtype=np.int64)
+        self.sec_phase = self.sec_chip.copy()
+        self.symbols = np.array([u[3] for u in setups])
+        self.offsets = np.array(offsets)
+        self.shapes = {sig: (self.sig == sig, e1_shape("e1b" if sig == lm.SIG_E1B else "e1c")) for sig in
+                       (lm.SIG_E1B, lm.SIG_E1C)}
+        replica = e1_shape("boc")
+        gain = float(replica(0.0))
+        self.amp = E1_NOISE_SIGMA * math.sqrt(2 * 10 ** (cn0_dbhz / 10) * 1e-3 / gain)
+        lag = np.subtract.outer(self.offsets, self.offsets)
+        cov = replica(lag.ravel()).reshape(7, 7) / gain
+        self.root = np.linalg.cholesky(cov + 1e-12 * np.eye(7))
+        self.sec_code = sec_code
+        self.sec_len = sec_len
+        self.code_err = np.zeros(len(sigs))
+        self.theta = np.zeros(len(sigs))
+        self.quarter = 0
+        self.count = np.zeros(len(sigs), dtype=np.int64)
+        self.period = 0
+        self.n = 0
+
+    def sign(self):
+        data = self.symbols[:, self.period]
+        pilot = np.where((self.sec_code >> self.sec_chip) & 1 if self.sec_len else 0, -1, 1)
+        return np.where(self.sig == lm.SIG_E1B, data, pilot)
+
+    def correlation(self, errors):
+        """The signal's correlation at code errors shaped (channels, taps)."""
+        r = np.empty_like(errors)
+        for rows, shape in self.shapes.values():
+            r[rows] = shape(errors[rows])
+        return r
+
+    def step(self, carr_rate, code_rate, jump, jump_dir):
+        """Taps of one dump per channel as (channels, 7) integer arrays, and the code rate the dump ran at."""
+        fs = FS_L1
+        samples = fs * 1e-3
+        f_nco = carr_rate * fs / 2 ** 32
+        df = self.dopp - f_nco
+        att = np.sinc(df * 1e-3)
+        ph = self.theta + df * 0.5e-3
+        true_chips = 1023 * (1 + self.dopp / F_L1)
+        rate = code_rate & 0xFFFFFFFF
+        rate = np.where(jump != 0, (rate + np.where(jump_dir != 0, -JUMP_RATE, JUMP_RATE)) % 2 ** 32, rate)
+        moved = true_chips - rate * samples / 2 ** 32
+        r = self.correlation(self.code_err[:, None] - self.offsets[None, :])
+        for ch in np.flatnonzero(jump):
+            # The replica sweeps across the interval
+            path = self.code_err[ch] + np.linspace(0.0, 1.0, 21)[:, None] * moved[ch]
+            rows = self.shapes[int(self.sig[ch])][1]
+            r[ch] = rows(path - self.offsets[None, :]).mean(axis=0)
+        s = (self.amp * 1.0 * self.sign())[:, None] * r * att[:, None]
+        noise = np.matmul(self.root, self.noise[self.n]) * E1_NOISE_SIGMA
+        turn = 2 * math.pi * ph
+        cos = np.array([math.cos(t) for t in turn])
+        sin = np.array([math.sin(t) for t in turn])
+        clip = (1 << 23) - 1
+        tap_i = np.clip(np.rint(s * cos[:, None] + noise[:, :, 0]), -clip - 1, clip).astype(np.int64)
+        tap_q = np.clip(np.rint(s * sin[:, None] + noise[:, :, 1]), -clip - 1, clip).astype(np.int64)
+        theta = self.theta.copy()
+        count = self.count.copy()
+
+        # Advance one dump interval
+        self.code_err = self.code_err + moved
+        self.theta = self.theta + (df * 1e-3 + 0.5 * self.ramp * 1e-6)
+        self.dopp = self.dopp + self.ramp * 1e-3
+        self.n += 1
+        self.quarter += 1
+        if self.quarter == 4:
+            self.quarter = 0
+            self.period += 1
+            self.count = np.where(self.sig == lm.SIG_E1C, np.where(self.count + 1 < self.sec_len, self.count + 1, 0),
+                                  self.count)
+            if self.sec_len:
+                self.sec_chip = (self.sec_chip + 1) % self.sec_len
+        return tap_i, tap_q, rate, theta, count
+
+
+def e1_slip_runs(w, rng, runs, args, cfg, spacing, sec_code, batch=None, globals_=None):
     """Closed-loop E1 runs started at the true phase and rates under a Doppler ramp of either sign, as the
-    tracking target has them, one batch per channel count of the writer's model. A run slips when the carrier
-    phase error moves half a cycle from its start."""
-    batch = w.model.num_l1
+    tracking target has them, in batches of the writer's channel count. A run slips when the carrier phase error
+    moves half a cycle from its start. Every batch runs on E1Batch. With a writer (runs through the engine) the
+    batches are played one after another, each dump also goes to the writer's model for the records, and every
+    update and correlation record of the two models must agree. Without one (w None) all runs go side by side on
+    the model alone."""
+    if w is not None:
+        batch = w.model.num_l1
+        result = []
+        for first in range(0, runs, batch):
+            result += e1_slip_group(w, rng, min(batch, runs - first), batch, (first // batch) % 15 + 1, args, cfg,
+                                    spacing, sec_code, (w.model.sec_code, w.model.sec_len, w.model.jump_limit))
+        return result
+    return e1_slip_group(None, rng, runs, batch, 1, args, cfg, spacing, sec_code, globals_)
+
+
+def e1_slip_group(w, rng, runs, batch, gen, args, cfg, spacing, sec_code, globals_):
+    sigs = [lm.SIG_E1B if (i % batch) % 2 == 0 else lm.SIG_E1C for i in range(runs)]
+
+    def draws(_):
+        dopp = float(rng.uniform(-4000.0, 4000.0))
+        ramp = args.ramp if rng.integers(0, 2) else -args.ramp
+        return dopp, ramp, int(rng.integers(0, E1_SEC_LEN))
+
+    group = E1Group(rng, batch, sigs, draws, args.cn0, args.ms, sec_code, E1_SEC_LEN, e1_tap_offsets(spacing))
+    starts = [e1_start(float(dopp)) for dopp in group.dopp]
+    carr = np.array([c for c, _ in starts], dtype=np.int64)
+    code = np.array([k for _, k in starts], dtype=np.int64)
+    model = loop_batch.E1Batch(sigs, cfg, *globals_)
+    model.reinit(carr, code)
+    if w is not None:
+        for ch in range(runs):
+            w.cfg(ch, cfg)
+            w.reinit(ch, gen, int(carr[ch]), int(code[ch]))
+    zero = np.zeros(runs, dtype=np.int64)
+    rates = [(carr, code, zero, zero)] * 2
+    phase, locked, jumps, err = [], [], [], []
+    for n in range(args.ms):
+        cr, kr, jmp, jdir = rates[n]
+        err.append(group.code_err.copy())
+        quarter = group.quarter
+        tap_i, tap_q, rate, theta, count = group.step(cr, kr, jmp, jdir)
+        if n == 0:
+            upd = None
+            lock, cn0 = np.zeros(runs, dtype=bool), zero
+        else:
+            r, k, jo, do, sec, lock, cn0 = model.dump(tap_i, tap_q, quarter, jmp, jdir, count)
+            upd = (r, k, jo, do)
+        if w is not None:
+            for ch in range(runs):
+                d = {"ch": ch, "gen": gen, "band": 0, "partial": int(n == 0), "sc": 1000 * MS_SC + (n + 1) * MS_SC,
+                     "ms": n, "carr_phase": int((float(theta[ch]) % 1.0) * 2 ** 32) & 0xFFFFFFFF,
+                     "code_frac": (n * 0x9E3779B9) % max(1, int(rate[ch])),
+                     "tap_i": tap_i[ch].tolist(), "tap_q": tap_q[ch].tolist(), "sig": sigs[ch], "quarter": quarter,
+                     "jump": int(jmp[ch]), "jump_dir": int(jdir[ch]), "sec_count": int(count[ch])}
+                out = w.dump(d)
+                want = None if upd is None else (ch, gen, int(r[ch]) & 0xFFFFFFFF, int(k[ch]), int(jo[ch]), int(do[ch]),
+                                                 (int(sec[ch]) >> 5) & 1, int(sec[ch]) & 31)
+                if out["upd"] != want or out["corr"] != (int(lock[ch]), int(cn0[ch])):
+                    raise SystemExit("E1Batch differs from the model on channel %d at dump %d: %s %s against %s %s"
+                                     % (ch, n, want, (int(lock[ch]), int(cn0[ch])), out["upd"], out["corr"]))
+        rates.append((cr, kr, zero, zero) if upd is None else upd)
+        phase.append(group.theta.copy())
+        locked.append(lock.astype(np.int64))
+        jumps.append(jmp)
+    phase, locked, jumps, err = np.array(phase), np.array(locked), np.array(jumps), np.array(err)
     result = []
-    for first in range(0, runs, batch):
-        gen = (first // batch) % 15 + 1
-        play = Lockstep(w)
-        entries = []
-        for ch in range(min(batch, runs - first)):
-            sig = lm.SIG_E1B if ch % 2 == 0 else lm.SIG_E1C
-            dopp = float(rng.uniform(-4000.0, 4000.0))
-            ramp = args.ramp if rng.integers(0, 2) else -args.ramp
-            sim = SimE1Channel(rng, ch, sig, args.cn0, dopp, ramp, phase=0.0, sec_code=sec_code,
-                               sec_len=E1_SEC_LEN, sec_phase=int(rng.integers(0, E1_SEC_LEN)),
-                               offsets=e1_tap_offsets(spacing))
-            carr, kc = e1_start(dopp)
-            entries.append((sim, play.add(sim, gen, carr, kc, cfg), []))
-        for _ in range(args.ms):
-            for sim, entry, phase in entries:
-                play.step(entry)
-                phase.append(sim.theta)
-        for sim, entry, phase in entries:
-            dev = np.abs(np.array(phase) - phase[0]) >= 0.5
-            locked = [step["locked"] for step in entry["log"]]
-            at = int(np.argmax(dev)) if dev.any() else -1
-            err = [step["err"] for step in entry["log"]]
-            result.append(dict(sig=sim.sig, slip=at, locked_at_slip=int(locked[at]) if at >= 0 else 0,
-                               ever_locked=int(any(locked[:at + 1] if at >= 0 else locked)),
-                               first_lock=int(np.argmax(locked)) if any(locked) else -1,
-                               moves=sum(step["jump"] for step in entry["log"]),
-                               err=[float(e) for e in err[args.settle:]]))
+    for ch in range(runs):
+        dev = np.abs(phase[:, ch] - phase[0, ch]) >= 0.5
+        flags = locked[:, ch]
+        at = int(np.argmax(dev)) if dev.any() else -1
+        result.append(dict(sig=sigs[ch], slip=at, locked_at_slip=int(flags[at]) if at >= 0 else 0,
+                           ever_locked=int(any(flags[:at + 1] if at >= 0 else flags)),
+                           first_lock=int(np.argmax(flags)) if flags.any() else -1,
+                           moves=int(jumps[:, ch].sum()), err=[float(e) for e in err[args.settle:, ch]]))
     return result
 
 
@@ -1602,9 +1754,8 @@ def scenario_e1_slip(args, w, rng):
         cfg = dict(reset_loop_cfg(0), fll_en=0)
         cfg["dll_k1"] = round(cfg["dll_k1"] / e1_disc_scale(spacing))
     played = e1_slip_runs(w, rng, args.runs, args, cfg, spacing, code)
-    spare = Writer(lm.LoopModel(w.model.num_l1, 1))
-    spare.globals(code, E1_SEC_LEN, lm.JUMP_LIMIT_RESET)
-    extra = e1_slip_runs(spare, rng, args.model_runs, args, cfg, spacing, code)
+    extra = e1_slip_runs(None, rng, args.model_runs, args, cfg, spacing, code, batch=w.model.num_l1,
+                         globals_=(code, E1_SEC_LEN, lm.JUMP_LIMIT_RESET))
     return dict(cn0=args.cn0, ramp=args.ramp, ms=args.ms, settle=args.settle, cfg=cfg, spacing=spacing,
                 want=args.want, played=played, model=extra)
 
