@@ -1033,9 +1033,44 @@ Symbol timing. On E1 bit sync comes from the quarter index at the first full
 dump. If bit 5 of ``c.sync`` is clear, then
 ``c.sync = 32 + (dump.sig << 7) + ((c.bin - q) mod 20)``, and nothing else of
 the bit sync section runs, so ``ph = (c.bin - edge) mod 20`` gives
-``ph mod 4 = q`` from then on. A 20 ms block ends on quarter 3 and holds five
+``ph mod 4 = q`` at that dump. A 20 ms block ends on quarter 3 and holds five
 whole symbols or secondary chips. Bit sync is set by the first full dump
 after a reinit, when every sum is still zero, so nothing is cleared.
+
+Missed dumps. ``c.bin`` steps once per dump taken, but gnl_trk drops a dump
+that finds its dump FIFO full, and ``ph`` would then fall behind the quarter
+index for good. So every E1 dump, once ``ph`` is computed as above, counts
+the dumps missed since the last one taken and moves ``ph`` and ``c.bin`` on
+by that many:
+
+.. code-block:: text
+
+   d  = (q - ph) mod 4
+   c.bin = (c.bin + d) mod 20
+   if d > q:        c.psi = c.psq = 0
+   if ph + d >= 20: c.si = c.sq = c.wbp = c.bve = c.bvl = c.np4 = c.hd4 = 0
+   ph = (ph + d) mod 20
+
+``d`` is 0 unless a dump was missed, and ``ph mod 4 = q`` holds again on
+every dump, so blocks and code periods still end on quarter 3. For example,
+if the dump at ``ph == 6`` (``q == 2``) is dropped, the next one arrives
+with ``ph == 6`` and ``q == 3``, so ``d = 1`` and it is taken at
+``ph == 7``. A missed dump adds nothing, so a code period or block that lost
+one holds one dump less and ends as usual. Anything due on a missed dump
+does not happen. ``d > q`` means that a code period's last dump was missed,
+so that period takes no step of the secondary search and adds nothing to
+``np4`` and ``hd4``, and its prompt sums are dropped so that they do not run
+on into the next period. ``ph + d >= 20`` means that the block's last dump
+was missed. The whole block is then dropped, with no block end, so ``c.mu``,
+``c.cn0``, the lock metric, the carrier mode and the move counter keep their
+values and the next block starts with this dump. A block that only lost
+dumps ends as usual and steps the move counter, whose three sums
+(``c.bve``, ``c.bvl`` and ``c.wbp``) lack the same dumps. The data decision comes
+before this step, so the first dump after a missed period end still decides
+on the old period's sum with its own prompt added. A missed dump at
+``ph == 9`` leaves ``li`` and ``lq`` from the block before. The quarter index
+cannot show four or more dumps missed in a row, and ``ph`` then falls behind
+by whole code periods, so blocks still end on quarter 3.
 
 Secondary wipe. With ``c.sec`` bit 5 set (the offset is known) an E1-C dump
 has secondary chip ``j = dump.sec_count + (c.sec & 31)``, less ``Ls`` when at
@@ -1120,8 +1155,13 @@ so only the true offset survives a search of 32 periods, and noise alone
 leaves exactly one of the 50 candidates in about one search in 10^8. The
 offset is taken at a block end, so the first block that is wiped starts
 after it. With a clean signal sync comes at the first block end after 32 full
-code periods, 128 to 144 ms after the first full dump. An ``Ls`` below 2
-means no secondary code, and ``c.sec`` stays 0.
+code periods, 128 to 144 ms after the first full dump. ``c.scnt`` counts
+the code period ends taken, so with missed dumps sync comes at the first
+block end taken after 32 of them, a block later when the missed dump was
+the block end that would have taken the offset. The wipe takes the chip
+from ``dump.sec_count``, which counts on in gnl_trk through dropped dumps,
+so once the offset is known a drop costs only the dumps missed. An ``Ls``
+below 2 means no secondary code, and ``c.sec`` stays 0.
 
 Update. On E1 the update goes out at this point, after the block end, with
 ``jump = jmp``, ``jump_dir = dir``, ``sec_known = (c.sec >> 5) & 1`` and
@@ -1572,7 +1612,7 @@ Entries can therefore be inserted anywhere without renumbering, and
 ``make lint`` fails when the committed table differs from the assembler's
 output.
 
-The update program has 779 entries, with branches that skip the block end,
+The update program has 802 entries, with branches that skip the block end,
 the bit and NH sync search, the pull-in step and the outer taps, and that
 take an E1 dump through its own sections. Within each commented group of the
 table the entries are ordered so that independent operations fill the
@@ -1686,6 +1726,10 @@ floating-point expectations.
      - the E1-C secondary offset found and wiped, again after NCO commits, for code lengths 25, 32, 1 and 0
    * - ``loop_e1_symbols``
      - E1-B symbol timing from the quarter index
+   * - ``loop_e1_drop``
+     - E1-C and E1-B channels that miss one or two dumps inside a code period, at a period end, at a block end
+       and at the dump that would take the offset, before and after the secondary sync, with the block ends
+       and the offset held to the signal's own timing
    * - ``loop_e1_jump``
      - moves requested from either side peak, reported moves counted and left out of the DLL term and the sums, stale and C/A dumps, the limit 0, reinit of the E1 status
    * - ``loop_e1_escape``
