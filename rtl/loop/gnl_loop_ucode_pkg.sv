@@ -3,10 +3,10 @@ package gnl_loop_ucode_pkg;
 
   // Task entry points
   localparam logic [gnl_loop_pkg::PC_W-1:0] PC_UPDATE = 11'd0;
-  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_REINIT = 11'd779;
-  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_HANDOFF = 11'd854;
-  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_SEED = 11'd906;
-  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_STATUS = 11'd994;
-  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_KEEP = 11'd1071;
+  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_REINIT = 11'd802;
+  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_HANDOFF = 11'd877;
+  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_SEED = 11'd929;
+  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_STATUS = 11'd1017;
+  localparam logic [gnl_loop_pkg::PC_W-1:0] PC_KEEP = 11'd1094;
 
 endpackage

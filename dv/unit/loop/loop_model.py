@@ -349,6 +349,15 @@ class LoopModel:
         ph = c.bin - edge
         if ph < 0:
             ph += 20
+        if e1:
+            # Dumps missed since the last one taken, from the quarter index
+            missed = (quarter - ph) % 4
+            c.bin = (c.bin + missed) % 20
+            if missed > quarter:
+                c.psi = c.psq = 0
+            if ph + missed >= 20:
+                c.si = c.sq = c.wbp = c.bve = c.bvl = c.np4 = c.hd4 = 0
+            ph = (ph + missed) % 20
         nh = NH20[ph] if (band and bsync) else 0
         ipw, qpw = (-ip, -qp) if nh else (ip, qp)
         sec_len = self.sec_len
