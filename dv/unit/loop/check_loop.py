@@ -745,6 +745,68 @@ def check_e1_symbols(scn, fail):
         check_e1_status(q, run, 0, fail, tag)
 
 
+def check_e1_drop(scn, fail):
+    """Against the signal's own timing: blocks end on the dumps at block position 19, which are quarter 3, and the
+    offset is taken at the first block end after 32 code period ends were taken, and then kept."""
+    stats = records("Q")
+    if len(stats) != len(scn["runs"]):
+        fail("e1_drop: %d status reads" % len(stats))
+        return
+    corr = records("K")
+    for run, q in zip(scn["runs"], stats):
+        e1c = run["sig"] == lm.SIG_E1C
+        tag = "%s channel %d" % ("E1-C" if e1c else "E1-B", run["ch"])
+        taken = [e for e in run["log"] if not e.get("dropped")]
+        dropped = [e["n"] for e in run["log"] if e.get("dropped")]
+        first, q1 = taken[1]["n"], taken[1]["quarter"]
+        position = {e["n"]: (e["n"] - first + q1) % 20 for e in taken}
+        ends = {e["n"] for e in taken if position[e["n"]] == 19}
+        if any(e["quarter"] != 3 for e in taken if e["n"] in ends):
+            fail("%s: the signal's block ends are not all in quarter 3" % tag)
+
+        # Block ends seen as C/N0 steps in the correlation records
+        cn0 = [(rec[2], rec[4]) for rec in corr if rec[0] == run["ch"]]
+        if [n for n, _ in cn0] != [e["n"] for e in taken]:
+            fail("%s: correlation records for other dumps than those taken" % tag)
+            continue
+        steps = [n for (n, v), (_, u) in zip(cn0[1:], cn0) if v != u]
+        stray = [n for n in steps if n not in ends]
+        print("%s: dumps %s dropped, %d block ends taken, C/N0 stepped at %d of them and at %d other dumps"
+              % (tag, dropped, len(ends), len(steps) - len(stray), len(stray)))
+        if stray:
+            fail("%s: C/N0 stepped at dump %d, block position %d, quarter %d"
+                 % (tag, stray[0], position[stray[0]], taken[[e["n"] for e in taken].index(stray[0])]["quarter"]))
+        if len(steps) - len(stray) < 0.9 * len(ends):
+            fail("%s: C/N0 stepped at only %d of %d block ends" % (tag, len(steps) - len(stray), len(ends)))
+
+        # Secondary offset from the code period ends taken
+        if e1c:
+            periods, want = 0, None
+            for e in taken[1:]:
+                periods += e["quarter"] == 3
+                if periods >= 32 and e["n"] in ends:
+                    want = e["n"]
+                    break
+            got = updates_of(run["ch"], run["gen"])
+            dumps = dumps_with_updates(run, run["gen"])
+            if len(got) != len(dumps):
+                fail("%s: %d updates for %d dumps" % (tag, len(got), len(dumps)))
+                continue
+            known = [(e["n"], u[7]) for e, u in zip(dumps, got) if u[6]]
+            print("%s: secondary offset %s at dump %s, true offset %d expected at dump %s"
+                  % (tag, known[0][1] if known else None, known[0][0] if known else None, run["sec_phase"], want))
+            if not known or known[0][0] != want:
+                fail("%s: secondary offset taken at dump %s, expected at dump %s"
+                     % (tag, known[0][0] if known else None, want))
+            elif any(o != run["sec_phase"] for _, o in known):
+                fail("%s: secondary offset other than the true %d" % (tag, run["sec_phase"]))
+            elif len(known) != sum(1 for e in dumps if e["n"] >= want):
+                fail("%s: sec_known cleared after dump %d" % (tag, want))
+            elif not any(n > want for n in dropped):
+                fail("%s: no dump dropped after the secondary sync" % tag)
+        check_e1_status(q, run, scn["sec_len"] if e1c else 0, fail, tag)
+
+
 def no_dll_term(code, carr, start, tag, fail):
     cbase = lm.s48(start[1] - lm.mul(lm.s32(start[0]), lm.AID_L1, 37))
     want = lm.satu(lm.s48(lm.mul(lm.s32(carr), lm.AID_L1, 37) + cbase), 32)

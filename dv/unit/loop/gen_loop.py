@@ -1370,6 +1370,54 @@ def scenario_e1_symbols(args, w, rng):
     return dict(runs=[e1_run_record(e) | dict(restart_quarter=e["restart_quarter"]) for e in play.chans])
 
 
+# Dumps that gnl_trk drops because its dump FIFO is full, by channel and dump index. The first full dump is
+# dump 1 in quarter 1, so dump n sits at position n mod 20 of the block.
+E1_DROPS = {
+    0: (30, 71, 170, 219, 519),
+    1: (46, 47, 99, 100, 201, 202, 459, 460),
+    2: (139, 258, 259, 478, 479),
+    3: (55, 119, 160, 161, 539),
+}
+
+
+def scenario_e1_drop(args, w, rng):
+    """E1 channels that miss one or two dumps before and after the secondary sync: inside a code period, at a
+    period end, at a block end and at the dump that would take the offset. Three E1-C channels and one E1-B
+    channel start on the signal's carrier, so their searches meet a clean signal."""
+    cfg = reset_loop_cfg(0)
+    code = e1_sec_code(rng)
+    w.globals(code, E1_SEC_LEN, lm.JUMP_LIMIT_RESET)
+    play = Lockstep(w)
+    for ch in range(4):
+        dopp = float(rng.uniform(-3000, 3000))
+        carr, kc = e1_start(dopp)
+        sig = lm.SIG_E1B if ch == 3 else lm.SIG_E1C
+        sim = SimE1Channel(rng, ch, sig, 40.0, dopp, 0.0, phase=0.0, sec_code=code if ch < 3 else 0,
+                           sec_len=E1_SEC_LEN if ch < 3 else 0, sec_phase=int(rng.integers(0, E1_SEC_LEN)))
+        sim.dopp = lm.s32(carr) * FS_L1 / 2 ** 32
+        play.add(sim, 1, carr, kc, cfg)
+
+    def drop(entry):
+        # The channel dumps and goes on, but no update comes back, so the rates of the next interval stay
+        sim = entry["sim"]
+        k = sim.n - entry["first"]
+        cr, kr, jmp, jdir = entry["rates"][k]
+        d = sim.step(cr, kr, entry["gen"], jump=jmp, jump_dir=jdir)
+        entry["rates"].append(entry["rates"][k + 1][:2] + (0, 0))
+        entry["log"].append(dict(n=sim.n - 1, gen=d["gen"], quarter=d["quarter"], sec_count=d["sec_count"],
+                                 sign=sim.sign(), upd=None, dropped=True))
+
+    for n in range(args.ms):
+        for entry in play.chans:
+            if n in E1_DROPS[entry["sim"].ch]:
+                drop(entry)
+            else:
+                play.step(entry)
+    for entry in play.chans:
+        w.status(entry["sim"].ch)
+    return dict(sec_len=E1_SEC_LEN, runs=[e1_run_record(e) for e in play.chans])
+
+
 def scenario_e1_jump(args, w, rng):
     """Half-chip moves: requested from either side peak and reported two dumps later, a move that a dump reports
     without a request, a reported move in a stale dump and on a C/A channel, the limit 0, and a reinit that
