@@ -1641,12 +1641,12 @@ the testbench with the stimulus of the named tests:
      - 818
      - 6,800
    * - Full build at the shipped size, ``loop_e1_mix`` (16 C/A, 16 E1-B, 16 E1-C and 24 L5 channels, 40 dB-Hz, 28,800 dumps)
-     - 598
-     - 976
+     - 611
+     - 1,007
      - 6,800
    * - Full build, ``loop_e1_track`` (C/A, E1-B, E1-C and L5 channels, 6,000 dumps)
-     - 603
-     - 976
+     - 618
+     - 1,007
      - 6,800
 
 With E1 channels the longest update is an E1-C dump that ends a block and
@@ -1656,8 +1656,9 @@ that ends both an 8 ms FLL block and a 20 ms block. It runs all five
 divisions of the update and the CORDIC twice, and a cycle trace of the
 ``loop_fll_pullin`` stimulus put it at 845 cycles before the E1 sections were
 added, which cost a C/A update 5 to 13 cycles. The E1 data decision costs
-every update about 10 cycles more. 72 channels at 976 cycles use about
-70,300 of the 491,040 cycles in a millisecond.
+every update about 10 cycles more, and the missed-dump step of an E1 update
+about 30. 72 channels at 1,007 cycles use about 72,500 of the 491,040
+cycles in a millisecond.
 
 Verification
 ------------
