@@ -147,6 +147,17 @@ class E1Batch:
         self.sync = np.where(fresh, 32 + (self.sig << 7) + ((self.bin - quarter) % 20), self.sync)
         ph = self.bin - (self.sync & 31)
         ph = np.where(ph < 0, ph + 20, ph)
+
+        # Dumps missed since the last one taken, from the quarter index
+        missed = (quarter - ph) % 4
+        self.bin = (self.bin + missed) % 20
+        lost_period = missed > quarter
+        self.psi = np.where(lost_period, 0, self.psi)
+        self.psq = np.where(lost_period, 0, self.psq)
+        lost_block = ph + missed >= 20
+        for name in ("si", "sq", "wbp", "bve", "bvl", "np4", "hd4"):
+            setattr(self, name, np.where(lost_block, 0, getattr(self, name)))
+        ph = (ph + missed) % 20
         known = self.e1c & ((self.sec & lm.SEC_KNOWN) != 0)
         j = sec_count + (self.sec & 31)
         j = np.where(j >= self.sec_len, j - self.sec_len, j)
