@@ -781,3 +781,74 @@ Review of the Galileo E1 tests
      - gnl_time sends a full reinit with zero rates and the new generation
        with every disable (interface specification, commit table).
      - ``time_commit``, ``top_e1_refusals``
+
+Review of the Galileo E1 RTL
+----------------------------
+
+A reading of the E1 tracking RTL (the replica, the E1 parts of the tracking
+datapath, the stored-code service and the E1 update program) against the
+specifications, working cases through the logic, gave the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - gnl_trk drops one dump of an E1-C channel because its dump FIFO is
+       full. The loop took E1 symbol timing from the quarter index only at
+       the first full dump and then advanced its position by one per dump
+       taken, so from then on the position was one behind the quarter. The
+       secondary-code search then never completed (the candidates narrowed
+       to one offset, but the position never reached the block end on a
+       quarter-3 dump), the secondary phase stayed unknown until the next
+       full reinit, and E1 blocks no longer ended on quarter 3.
+     - medium
+     - On every E1 dump the loop advances its position by the dumps missed
+       since the last one taken, from the quarter index, so a block and a
+       code period still end on quarter 3. A period or block that lost its
+       end dump is dropped (loop specification, Missed dumps). Up to three
+       dumps in a row can be followed this way.
+     - ``loop_e1_drop``
+   * - R2
+     - A late half-chip move lowers the code rate by JUMP_RATE, which
+       lengthens its interval to about 4,094 samples, and at a slightly
+       negative code Doppler to 4,095. The move is then 0.50037 chip, while
+       the tracking specification stated half a chip to within 0.0003 chip
+       and the unit check used that bound, so it would have failed a correct
+       design in that case.
+     - low
+     - The specification gives 4,089 to 4,095 samples and half a chip to
+       within 0.0004 chip, and the check uses that bound. The design was
+       right.
+     - ``trk_e1_move_repeat``, ``trk_e1_nco_move``
+   * - R3
+     - The host starts an E1 channel with a code rate at or above 2^31 (half
+       a chip per sample, the L5 nominal rate for example). The tracking
+       specification requires E1 rates below that, but gnl_time refuses
+       nothing, so a sample can hold two replica edges and is weighted
+       wrongly.
+     - low
+     - None yet. The assertion ``a_e1_rate`` of gnl_trk_dp catches it in
+       simulation, and the README lists it as a known issue.
+     - none
+   * - R4
+     - An E1-C start with early and late at +-85/256 is accepted, but the
+       loop specification's discriminator scale there is -0.040 after the
+       decimator's filtering, so the code loop pushes away from the peak.
+     - low
+     - None. The limit is the one of the design review (E3), and the
+       interface specification recommends +-64/256 or less. The README lists
+       it as a known issue.
+     - none
+   * - R5
+     - The replica module has no concurrent assertions on its invariants
+       and uses unnamed bit ranges and constants, and the tracking datapath
+       holds about 640 lines of logic.
+     - low
+     - None yet. Listed in the README.
+     - none

@@ -214,9 +214,10 @@ found by a probe or by reasoning.
 | E1 tracking at 30 dB-Hz | One of the 12 runs of `track_e1_30dbhz` slips the carrier (the E1-B run at -274 Hz), in its third run as in its second. Its code error meets the target (0.0179 chip, 0.87 times the BOC(1,1) textbook). At 30 dB-Hz an E1 prompt loses 1.5 to 1.8 dB against the replica on the 4.092 Msps stream, and a channel with little code Doppler stays for seconds at a sample grid phase that loses up to 0.8 dB more, plus the requantizer's loss, so the PLL runs at its threshold. The bit-exact loop model carries only the average loss and slips in 1 of 480 runs (`loop_e1_slip_30`), so it under-predicts the RTL. The two configurations tried are in `doc/results_tracking.rst`. |
 | E1 lost lock | E1 has no pull-in and no acquisition. An E1 channel that loses lock holds its DLL on weak blocks and follows only the carrier aid, so its code drifts (0.57 chip after 10 s in one model run), and the host must restart it. |
 | E1 false moves and side peaks | At the recommended ±64/256 the move counter's mean false-move interval at 30 dB-Hz is about 43 minutes of lock per channel (loop specification), a computed figure. The escape and counter tests run at ±26/256 with the reset loop; the ±64/256 side-peak figures are computed only. The move tests at the top level use a move limit of 1. |
-| E1 tap spacing | Early and late taps up to ±85/256 are accepted, but at ±85/256 the grid bias grows again (0.022 chip) and the BOC discriminator slope is small. The interface specification recommends ±64/256. |
+| E1 tap spacing | Early and late taps up to ±85/256 are accepted, as the design review's limit gives, but the loop specification's discriminator scale on E1-C at ±85/256 has the wrong sign (-0.040) after the decimator's filtering, so a loop there cannot hold the code, and the grid bias grows again (0.022 chip). The interface specification recommends ±64/256 or less. A refusal limit set from the filtered peak would be tighter. |
 | E1 lock on noise | At the E1 lock threshold of 0.35 a channel with no signal reports lock in about 2.0% of its blocks (2.04% computed, 1.81% measured over 20,280 blocks, `make test-loop_e1_falselock`), a false lock starting about every 3.4 s and lasting about 70 ms. Each false lock lets the third PLL integrator take noise, so an E1 channel left on noise gathers a false Doppler rate (6 to 50 Hz/s after 250 s in eight model runs) and runs off in frequency. The loop specification tells firmware to require C/N0 above about 25 dB-Hz with `locked` on E1 and to restart an E1 channel that has shown no C/N0 above its floor for a few seconds. The design does not hold the integrator itself. |
-| Mutants caught on C/A only | M50, M51 and M53 on the E1 replica path are caught only by a C/A test (`trk_single_noisy`), though their lines also serve E1. |
+| E1 code rate | The tracking specification requires an E1 channel's code rate to stay below 2^31 (half a chip per sample), but the host can program any `CH_CODE_RATE` and gnl_time refuses none. Above the limit a sample can hold two replica edges, and the simulation assertion `a_e1_rate` of gnl_trk_dp fires, while a netlist would weight such samples wrongly. |
+| Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
