@@ -771,6 +771,10 @@ loop_e1_sec              The secondary offset found within 144 dumps of a clean 
                          that restarts after one period against the code, and lengths of 25,
                          32, 1 and 0.
 loop_e1_symbols          E1-B channels whose first full dump falls in each quarter.
+loop_e1_drop             E1-C and E1-B channels that miss one or two dumps inside a code period, at a period
+                         end, at a block end and at the dump that would take the secondary offset, before and
+                         after sync. Every update against the model, block ends on quarter 3 and the offset
+                         against the signal.
 loop_e1_jump             Moves requested from either side peak and reported two dumps later,
                          a reported move left out of the DLL term and the block sums (taps
                          far above the signal leave C/N0 and the counter unchanged), stale and
@@ -1003,7 +1007,9 @@ where ``imit_fixed`` catches it. M28 went with its reset block from
 gnl_time_chan to gnl_time_flags when the channel flags were split off, so its
 file and number were changed with that move. Every other row still finds its
 own line. The loop rows M32 to M35, for example, moved by 264 lines when the
-E1 update program went in above them, and by three more with the keep reinit.
+E1 update program went in above them, by three more with the keep reinit,
+and by 28 with the missed-dump step of E1 symbol timing, which also moved
+M62 and M63.
 We checked this for every row on the final E1 RTL, comparing the line the
 script finds with the drawn line of the previous design carried over by a
 line diff.
@@ -1084,10 +1090,10 @@ M28    gnl_time_flags.sv     99     ``!`` removed                   time_refusal
 M29    gnl_time_jobq.sv      248    ``+`` to ``-``                  time_handoff
 M30    gnl_time_rec.sv       196    ``&&`` to ``||``                time_ring_error
 M31    gnl_acq.sv            356    ``!`` removed                   acq_l8_passes
-M32    gnl_loop_ucode.uasm   1063   ``U_ADD`` to ``U_SUB``          loop_seed_split
-M33    gnl_loop_ucode.uasm   1031   ``U_SLL`` to ``U_SRA``          loop_seed_split
-M34    gnl_loop_ucode.uasm   1027   ``U_SUB`` to ``U_ADD``          loop_seed_split
-M35    gnl_loop_ucode.uasm   1022   ``U_ANDI`` to ``U_ADDI``        loop_seed_split
+M32    gnl_loop_ucode.uasm   1091   ``U_ADD`` to ``U_SUB``          loop_seed_split
+M33    gnl_loop_ucode.uasm   1059   ``U_SLL`` to ``U_SRA``          loop_seed_split
+M34    gnl_loop_ucode.uasm   1055   ``U_SUB`` to ``U_ADD``          loop_seed_split
+M35    gnl_loop_ucode.uasm   1050   ``U_ANDI`` to ``U_ADDI``        loop_seed_split
 M36    gnl_fe_band.sv        238    ``>`` to ``>=``                 fe_dc_escape_limit
 M37    gnl_fe_band.sv        247    ``1'b0`` to ``1'b1``            fe_dc_escape_stuck, fe_basic,
                                                                     fe_dc_escape_limit
@@ -1104,8 +1110,8 @@ M55    gnl_trk_dp.sv         332    ``1'b0`` to ``1'b1``            trk_single_n
                                                                     trk_e1_move_cfg
 M60    gnl_loop.sv           507    ``==`` to ``!=``                loop_e1_jump
 M61    gnl_loop.sv           504    ``==`` to ``!=``                loop_e1_jump, loop_e1_sec
-M62    gnl_loop_ucode.uasm   867    ``U_SRA`` to ``U_SLL``          loop_e1_sec
-M63    gnl_loop_ucode.uasm   736    ``U_ADD`` to ``U_SUB``          loop_e1_jump, loop_e1_escape
+M62    gnl_loop_ucode.uasm   895    ``U_SRA`` to ``U_SLL``          loop_e1_sec
+M63    gnl_loop_ucode.uasm   764    ``U_ADD`` to ``U_SUB``          loop_e1_jump, loop_e1_escape
 M70    gnl_time_chan.sv      520    ``&&`` to ``||``                time_e1_refusals, time_e1_status
 M71    gnl_time_chan.sv      533    ``||`` to ``&&``                time_e1_refusals
 M72    gnl_time_base.sv      144    ``==`` to ``!=``                time_e1_sec_cfg
