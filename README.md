@@ -217,7 +217,7 @@ found by a probe or by reasoning.
 | E1 tap spacing | Early and late taps up to ±85/256 are accepted, as the design review's limit gives, but the loop specification's discriminator scale on E1-C at ±85/256 has the wrong sign (-0.040) after the decimator's filtering, so a loop there cannot hold the code, and the grid bias grows again (0.022 chip). The interface specification recommends ±64/256 or less. A refusal limit set from the filtered peak would be tighter. |
 | E1 lock on noise | At the E1 lock threshold of 0.35 a channel with no signal reports lock in about 2.0% of its blocks (2.04% computed, 1.81% measured over 20,280 blocks, `make test-loop_e1_falselock`), a false lock starting about every 3.4 s and lasting about 70 ms. Each false lock lets the third PLL integrator take noise, so an E1 channel left on noise gathers a false Doppler rate (6 to 50 Hz/s after 250 s in eight model runs) and runs off in frequency. The loop specification tells firmware to require C/N0 above about 25 dB-Hz with `locked` on E1 and to restart an E1 channel that has shown no C/N0 above its floor for a few seconds. The design does not hold the integrator itself. |
 | E1 code rate | The tracking specification requires an E1 channel's code rate to stay below 2^31 (half a chip per sample), but the host can program any `CH_CODE_RATE` and gnl_time refuses none. Above the limit a sample can hold two replica edges, and the simulation assertion `a_e1_rate` of gnl_trk_dp fires, while a netlist would weight such samples wrongly. |
-| E1 dumps missed in a row | The loop follows E1 symbol timing across up to three dumps missed in a row, from the quarter index. Four or more in a row cannot be seen there, so the position falls behind by whole code periods and the secondary phase can come out wrong until the next start (loop specification, Missed dumps). |
+| E1 dumps missed in a row | The loop follows E1 symbol timing across up to three dumps missed in a row, from the quarter index. Four or more in a row cannot be seen there, so the position falls behind by whole code periods until the next start (loop specification, Missed dumps). |
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. |
