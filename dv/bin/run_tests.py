@@ -71,6 +71,10 @@ def parse_manifest(path):
                 sys.exit(f"{path}:{number}: missing {key}=")
         if fields.get("counters", "yes") not in ("yes", "no"):
             sys.exit(f"{path}:{number}: counters= takes yes or no")
+        if fields.get("sim", "second") != "second":
+            sys.exit(f"{path}:{number}: sim= takes only second")
+        if fields.get("sim") and fields.get("counters") != "no":
+            sys.exit(f"{path}:{number}: sim=second counts no coverage, so it needs counters=no")
         fields["manifest"] = str(path)
         fields["folder"] = str(path.parent.relative_to(ROOT))
         tests.append(fields)
@@ -230,6 +234,9 @@ def verdict(test, work, log, rc, timeout, usage, checked=True, env=None):
     return ok
 
 
+# Stands for the command of the second simulator where none is set
+MISSING_SIM = "missing"
+
 # Outputs kept by --tidy in the folder of a test that passed
 TIDY_KEEP = ("coverage.dat",)
 TIDY_LIMIT = 1 << 20
@@ -250,6 +257,8 @@ def run_one(test, build_root, extra_defines, coverage, usage, sim_cmd=None, buil
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     log.write_text("")
+    if sim_cmd == MISSING_SIM:
+        return False, "sim=second, and no command for the second simulator (GNL_SIM2_CMD) is set"
     env_timeout = timeout or int(test.get("timeout", "1200"))
 
     # Trial scripts run as many simulations at once as the test holds cores
@@ -422,6 +431,8 @@ def main():
                         help="run only the tests listed in DIR/tests.txt")
     parser.add_argument("--sim-cmd", default=os.environ.get("GNL_SIM_CMD"),
                         help="command template for another simulator, with {filelist} and {top}")
+    parser.add_argument("--second-sim-cmd", default=os.environ.get("GNL_SIM2_CMD"),
+                        help="command template of the simulator that runs the lines with sim=second")
     parser.add_argument("--known-fail", default=str(ROOT / "dv" / "known_failures.txt"))
     parser.add_argument("--no-check", action="store_true",
                         help="stop after the simulation, for runs whose check needs another run's traces")
@@ -493,9 +504,18 @@ def main():
 
     # Expected CPU seconds come from the last run's record in this build folder,
     # else from the test's cpu= field, else a small default
+    # Lines with sim=second run on the second simulator, which builds as it
+    # runs, so they need no testbench build. Without its command they fail.
+    def simulator(test):
+        if args.sim_cmd:
+            return args.sim_cmd
+        if test.get("sim") == "second":
+            return args.second_sim_cmd or MISSING_SIM
+        return None
+
     build_tasks = {}
     if not args.sim_cmd:
-        keys = {build_key(t, args.define, counted(t)) for t in tests}
+        keys = {build_key(t, args.define, counted(t)) for t in tests if not simulator(t)}
         keys |= {harness_key(t) for t in tests if "harness" in t}
         for key in sorted(keys):
             name = build_dir(build_root, key).name
@@ -511,12 +531,12 @@ def main():
         cpu = earlier.get(("test", test["name"]), float(test.get("cpu", DEFAULT_TEST_CPU)))
         task = Task("test", test["name"], cores, cpu / cores,
                     lambda task, test=test: run_one(test, build_root, args.define, counted(test), task.usage,
-                                                    args.sim_cmd, all(builds.get(b.key) for b in task.needs)
+                                                    simulator(test), all(builds.get(b.key) for b in task.needs)
                                                     if task.needs else False,
                                                     not args.no_check, args.timeout, task.cores,
                                                     build_dir(build_root, harness_key(test)) / "obj" / "sim"
-                                                    if "harness" in test and not args.sim_cmd else None))
-        if not args.sim_cmd:
+                                                    if "harness" in test and not simulator(test) else None))
+        if not simulator(test):
             task.needs = [build_tasks[build_key(test, args.define, counted(test))]]
             if "harness" in test:
                 task.needs.append(build_tasks[harness_key(test)])
