@@ -63,6 +63,11 @@ synth-unit:
 # dv/stats and dv/track are left out, because their check scripts start the
 # Verilator binary itself for every further trial.
 POPPY_SIM = $(POPPY) sim -F {filelist} --top {top} --seed 1
+
+# make test runs the manifest lines with sim=second on Poppy, which ran the
+# long top-level tests without coverage counters in a half to a sixth of
+# Verilator's CPU time
+export GNL_SIM2_CMD = $(POPPY_SIM)
 SIM2_SKIP := dv/stats dv/track
 
 test-sim2:
