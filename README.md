@@ -109,8 +109,9 @@ elaboration and the tests run on both.
 
 ## Running
 
-The tests need Verilator 5, slang, Python 3 with NumPy and SciPy, SymbiYosys
-for `make formal`, and the synthesis tool for `make elab`. The testbench
+The tests need Verilator 5, the second simulator, slang, Python 3 with NumPy
+and SciPy, SymbiYosys for `make formal`, and the synthesis tool for `make
+elab`. The testbench
 builds go through ccache where it is installed. `.ci/run` installs the Python
 packages and ccache and runs the CI set.
 
@@ -118,7 +119,7 @@ packages and ccache and runs the CI set.
 |---|---|
 | `make lint` | Checks that the loop engine's micro-operation table matches its assembler source, then runs Verilator `-Wall` and slang on both builds |
 | `make ucode` | Assembles `rtl/loop/gnl_loop_ucode.uasm` into the micro-operation table and its entry points (`dv/bin/gen_ucode.py`) |
-| `make test` | Every unit and top-level test and the statistical and tracking trials (`python3 dv/bin/run_tests.py`). Tests outside the trials run with coverage counters |
+| `make test` | Every unit and top-level test and the statistical and tracking trials (`python3 dv/bin/run_tests.py`). Tests outside the trials run with coverage counters, except a few long ones, of which the top-level tests without counters run on the second simulator (`sim=second` in their `tests.txt` line, see `tools/README.rst`). A passed test keeps only its logs and counters |
 | `make test-NAME` | One test, by its name in a `tests.txt` |
 | `make test-long` | The two seeded L5 top-level tests, over an hour of CPU each, which `make test` leaves out |
 | `make elab` | Structural check of both builds for latches, loops, undriven and multiply driven nets |
