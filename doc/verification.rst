@@ -923,6 +923,22 @@ loop engine's L5 NH-sync table. So leaving the eight tests out lowers either
 figure by at most 14 lines or 7 branches (about 0.25 and 0.15 points), and
 ``make coverage`` checks the 90% target on every CI run.
 
+``top_track_e1`` and ``top_e1_move_split`` run without counters too. Against
+the 214 databases of a CI run of the release tree neither reached a line,
+branch or cover point that the other tests missed. Among the top-level tests
+alone ``top_track_e1`` reached 29 lines and 3 branches of the loop engine and
+the tracking datapath that no other top-level test did, and the loop and
+tracking unit tests reach every one of them but one loop line.
+
+These ten lines say ``sim=second`` as well, so ``make test`` runs them on the
+second simulator, which needs no testbench build. On the loaded 8-core machine
+``top_full_search`` took 61 CPU seconds there against about 120 (and a
+full-size build of about 110) in Verilator, ``top_track_e1`` about 220 against
+540, and ``top_full_load`` 215 against 220. The second simulator runs in four
+states, so these tests also fail on an unknown value that reaches a checked
+output or an assertion. A line with ``sim=second`` fails when
+``GNL_SIM2_CMD`` is not set (``tools/tools.mk`` sets it for every make target).
+
 ``top_model_stats`` and ``trk_e1_signal`` say ``counters=no`` as well. They
 are checks of the Python models, and their testbench (``gnl_tb_result``)
 contains no RTL and only prints the result that the generator wrote. Without
