@@ -928,7 +928,7 @@ the 214 databases of a CI run of the release tree neither reached a line,
 branch or cover point that the other tests missed. Among the top-level tests
 alone ``top_track_e1`` reached 29 lines and 3 branches of the loop engine and
 the tracking datapath that no other top-level test did, and the loop and
-tracking unit tests reach every one of them but one loop line.
+tracking unit tests with counters reach every one of them.
 
 These ten lines say ``sim=second`` as well, so ``make test`` runs them on the
 second simulator, which needs no testbench build. On the loaded 8-core machine
