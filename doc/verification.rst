@@ -1295,18 +1295,21 @@ A 60 ms stream of tb_track, six channels    14.1          11.2
 
 The figures are CPU seconds. -O1 with link-time optimization ran the pulse
 trial in 7.8 s, and with small-function inlining added in 6.7 to 7.0 s. The
-other testbenches keep -O1, after single measurements on the same loaded
-machine. The default top-level testbench with its counters took 233 CPU
-seconds to build at -O2 with link-time optimization against 82 at -O1, and
-ran ``top_acq_search`` in 102 CPU seconds against 104. On tb_loop
-``loop_bn_30`` ran in 176 against 196 CPU seconds, but that build is shared
-by over twenty short tests and by the mutants, whose builds would redo the
-whole link instead of taking their objects from the compiler cache. The
-seven 25 s statistics tests of tb_loop (``loop_bn_*``, ``loop_e1_bn_*`` and
-``loop_e1_bump_main30``) and three of the pull-in tests therefore have a
-second build of their own, at -O2 with link-time optimization and without
-counters (``counters=no opt=lto``), and the short tests and the mutants keep
-the first.
+default top-level testbench, which 35 tests share, is built with link-time
+optimization as well (``opt=lto``). It takes about 250 CPU seconds to build
+against about 105 at -O1, and ``top_track_one`` simulated in 108 against 128
+CPU seconds, with the same traces. The other top-level builds serve one or a
+few tests each and stay at -O1, where the longer build would cancel the 15 to
+20% it saves. On tb_loop ``loop_bn_30`` ran in 176 against 196 CPU seconds,
+but that build is shared by over twenty short tests and by the mutants, whose
+builds would redo the whole link instead of taking their objects from the
+compiler cache. Three of the pull-in tests therefore have a second build of
+their own, at -O2 with link-time optimization and without counters
+(``counters=no opt=lto``), and the short tests and the mutants keep the
+first. The seven 25 s statistics tests of tb_loop (``loop_bn_*``,
+``loop_e1_bn_*`` and ``loop_e1_bump_main30``) run without counters on the
+second simulator (``sim=second``), where ``loop_bn_30`` took 64 CPU seconds
+and ``loop_e1_bn_45`` 74, against 145 and 167 on the optimized build.
 
 A parameter that only sizes a testbench can become a plusarg, so that the
 tests of a bench share one build. The gnl_det bench takes its core
