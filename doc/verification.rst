@@ -1725,6 +1725,17 @@ edge that a unique case of gnl_async_fifo matched no item, because its
 synchronized resets and state are still unknown there. The warning is not a
 failure.
 
+On release 1.2 ``make test-sim2`` (JOBS = 2, pinned to two cores of the
+loaded 8-core machine) was stopped after 46 minutes for CI time, on the
+tree before the missed-dump step of the loop engine. The 27 tests that had
+ended all passed: both seeding tests of ``dv/top/long`` (``top_track_seed``
+in 742 and ``top_track_seed_defaults`` in 654 CPU seconds, against over 3,000
+each in Verilator), 18 other top-level tests and the seven 25 s loop
+statistics tests. The second simulator ran every one of them in a half to a
+sixth of Verilator's CPU time. The other tests of the target were not run on
+this release. On the final tree the 17 lines that ``make test`` runs on the
+second simulator passed there again.
+
 Open cases
 ----------
 
