@@ -13,9 +13,9 @@ This is release 1.2. It adds Galileo E1 open-service tracking to the
 default build: any L1 channel can track the E1-B data or E1-C pilot signal
 against a BOC(1,1) replica, with the secondary code searched and wiped off on
 E1-C and a bump-jump counter that moves a channel locked on a side peak by
-half a chip. E1 symbol timing follows the dumps' quarter index, so a dump
-that the tracking FIFO drops costs the secondary-code search no more than
-that dump. The L1-only part refuses E1. The release also corrects release
+half a chip. E1 symbol timing follows the dumps' quarter index, so after a
+dump that the tracking FIFO drops the secondary-code search still
+completes, one block later at most. The L1-only part refuses E1. The release also corrects release
 1.1. A seeded L5 start no longer lands half an L5 chip late after a split L1
 epoch, the DC loop escapes from a blanker that holds every sample, a
 configuration commit and a disable now reach the loop engine (before, a
