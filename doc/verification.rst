@@ -605,7 +605,15 @@ power.
 
 These runs were made before the Galileo E1 work changed gnl_trk, gnl_loop
 and gnl_time and before the top-level checkers were shared with the E1
-tests, and ``make test-long`` has not run on the release RTL since.
+tests. ``make test-long`` then ran again on the release 1.2 tree before the
+missed-dump step of the loop engine (two jobs pinned to two cores of the
+loaded 8-core machine at nice 10), and both tests passed with the same
+figures as in the table: the same seed dumps and SCs, start errors of
++0.0517 and +0.0244 L5 chip, every dump and update equal to the model and
+both channels locked. They took 4,924 and 4,430 CPU seconds under that
+load. The second simulator passed both on the same tree in 742 and 654 CPU
+seconds (see Second simulator). Neither was run again after the
+missed-dump step, which changes only the E1 path of the loop engine.
 
 In the last runs of the reset tests the first sample kept after a sample reset
 was taken 12 to 16 samples after the release in ``top_reset_stall_sample``

@@ -206,7 +206,7 @@ found by a probe or by reasoning.
 | Third PLL integrator after a signal loss | A block is found weak only at its end, so the integrator still takes noise for the 20 to 40 ms before the first weak block, and in later noise blocks that are not weak while the mode is still lock. Over a 500 ms gap at 35 dB-Hz it moved by 0.9 to 11.4 Hz/s (`loop_outage_35`, eight runs), and relock took 40 to 120 ms. A stricter weak level removed it but tripled the model's slip rate at 30 dB-Hz, so it was not taken. |
 | DLL pull-in | The discriminator is normalized by the prompt power at the current error, so far from the peak the gain grows. From 0.3 chip at 45 dB-Hz the error after 100 ms is 0.15 chip against 0.20 for a first-order loop at 1.006 Hz (`track_dll_pullin` fails; the model agrees). At the tracking point the bandwidth is as programmed (`loop_bn_*`). |
 | Loop normalization | The loops assume the requantizer's nominal noise level (7.87% of values in the outer levels). Blanking, or a level loop away from its target, changes the loop gains. |
-| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 3,000 CPU s each, so `make test` leaves them to `make test-long` and CI does not run them. They ran once each with the seed counted from the L5 pair and passed, `top_track_seed_defaults` with a seed after a split L1 epoch, before the E1 changes to gnl_trk, gnl_loop and gnl_time, and were not run again on this release. In CI, `loop_seed_split` seeds from both halves of a split epoch at the loop engine's own testbench. |
+| Seeded L5 tests outside CI | The two top-level seeding tests simulate about a second of samples and take over 4,000 CPU s each in Verilator, so `make test` leaves them to `make test-long` and CI does not run them. On the release 1.2 tree, before the missed-dump step of the loop engine's E1 path, both passed in `make test-long` and in the second simulator, with the seed counted from the L5 pair and start errors of +0.0517 and +0.0244 L5 chip. In CI, `loop_seed_split` seeds from both halves of a split epoch at the loop engine's own testbench. |
 | FIFO proof with free clocks | The FIFO's order is proved with no step limit at 4 entries under the product's clock ratio, and with both clocks free only outside CI (`FORMAL_EXTRA=1`, 263 to 831 CPU s). In CI the free-clock tasks are bounded to 26 steps (27 with late synchronizer samples), short of a pointer wrap. That 4 entries stand for the 16 of gnl_fe is an argument (`doc/formal.rst`), not a proof, and the skew model takes the write side's sample of the read pointer as new or one edge late as a whole. Simulation covers the 16-entry FIFO (`fsva_fifo_*`, `lib_fifo_*`). |
 | DC loop settings | The DC loop is a first-order high-pass whose corner is 407 kHz at `dc_shift` = 4, which costs a C/A cell about 5.4 dB. The front-end specification recommends 10 or more, and the reset value 0 leaves the loop off. An offset above the blank threshold gets every sample blanked, and the loop then takes every sample from the next histogram window on, so it recovers by itself within the bound of the front-end specification (3,193 samples at `dc_shift` = 10, windows of 1,024 and a step to code 7 against a threshold of 100). |
 | DC escape at the reset window | The DC loop's escape uses the histogram window and its blanked-share limit. At their reset values (a window of one sample and a limit of 0) every blanked sample lets the next one into the loop, so with the blanker on the loop follows pulses again. Software must set `agc_win_log2` to 7 or more and `agc_blank_limit` to 128 wherever the blanker is on (front-end specification). With dc_shift 4 or 6 and pulses at an end code, the front-end specification gives no recovery bound, because the pulses' pull and the noise reach the blank threshold. |
