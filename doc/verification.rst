@@ -931,14 +931,18 @@ loop engine's L5 NH-sync table. So leaving the eight tests out lowers either
 figure by at most 14 lines or 7 branches (about 0.25 and 0.15 points), and
 ``make coverage`` checks the 90% target on every CI run.
 
-``top_track_e1`` and ``top_e1_move_split`` run without counters too. Against
-the 214 databases of a CI run of the release tree neither reached a line,
-branch or cover point that the other tests missed. Among the top-level tests
-alone ``top_track_e1`` reached 29 lines and 3 branches of the loop engine and
-the tracking datapath that no other top-level test did, and the loop and
-tracking unit tests with counters reach every one of them.
+``top_track_e1`` runs without counters too. Against the 214 databases of a
+CI run of the release tree it reached no line, branch or cover point that the
+other tests missed. Among the top-level tests alone it reached 29 lines and 3
+branches of the loop engine and the tracking datapath that no other top-level
+test did, and the loop and tracking unit tests with counters reach every one
+of them. ``top_e1_move_split`` keeps its counters. Without them a CI run gave
+branch coverage of 90.1% instead of 96.2%, because 310 branch points of
+gnl_time (in gnl_time_chan, gnl_time_base, gnl_time_rec, gnl_time_regs,
+gnl_time_flags and gnl_time_sig) were reached only by that test's build with
+four L1 channels. With its database added back the same run gave 96.2%.
 
-These ten lines say ``sim=second`` as well, so ``make test`` runs them on the
+These nine lines say ``sim=second`` as well, so ``make test`` runs them on the
 second simulator, which needs no testbench build. On the loaded 8-core machine
 ``top_full_search`` took 61 CPU seconds there against about 120 (and a
 full-size build of about 110) in Verilator, ``top_track_e1`` about 220 against
