@@ -1745,7 +1745,7 @@ in 742 and ``top_track_seed_defaults`` in 654 CPU seconds, against over 3,000
 each in Verilator), 18 other top-level tests and the seven 25 s loop
 statistics tests. The second simulator ran every one of them in a half to a
 sixth of Verilator's CPU time. The other tests of the target were not run on
-this release. On the final tree the ten top-level lines that ``make test``
+this release. On the final tree the nine top-level lines that ``make test``
 runs on the second simulator, and ``loop_e1_bn_45``, passed there again
 before the CI runs below.
 

@@ -212,7 +212,7 @@ found by a probe or by reasoning.
 | DC escape at the reset window | The DC loop's escape uses the histogram window and its blanked-share limit. At their reset values (a window of one sample and a limit of 0) every blanked sample lets the next one into the loop, so with the blanker on the loop follows pulses again. Software must set `agc_win_log2` to 7 or more and `agc_blank_limit` to 128 wherever the blanker is on (front-end specification). With dc_shift 4 or 6 and pulses at an end code, the front-end specification gives no recovery bound, because the pulses' pull and the noise reach the blank threshold. |
 | Listed-bin verification | A verification test reads only the listed cell, so a peak split between code bins can be verified on its weaker side, which costs 2.5 to 6 dB in the worst case (detection specification, Signal loss in the tests). |
 | False verification | At the reset threshold of 2.5 a noise-only peak passes two of three tests with a probability of 1.21e-3 (1.20e-3 measured, `stats_acq_false_verify`), about 2.4e-3 for an absent PRN with two peaks tried. Such a hand-off cannot lock, so the confirmation window turns it into a false alarm after up to 2 s. |
-| Second simulator | `make test-sim2` ran only in part on release 1.2: 27 tests of `dv/top`, `dv/top/long` and `dv/unit/loop` passed, among them both seeding tests and five of the eight full-size tests, before it was stopped for CI time (the tree before the missed-dump step of the loop engine). The ten top-level tests that `make test` now runs on the second simulator passed there on the final tree. On release 1.0 every testbench outside the trials passed there (165 tests). Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. |
+| Second simulator | `make test-sim2` ran only in part on release 1.2: 27 tests of `dv/top`, `dv/top/long` and `dv/unit/loop` passed, among them both seeding tests and five of the eight full-size tests, before it was stopped for CI time (the tree before the missed-dump step of the loop engine). The nine top-level tests that `make test` now runs on the second simulator passed there on the final tree. On release 1.0 every testbench outside the trials passed there (165 tests). Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. |
 | CI on two cores | `.ci/run` from a fresh clone pinned to two cores of this machine (other work on the other six) had passed lint, elab, the 21 proofs and 95 of the 245 tests, 93% of their CPU seconds, after 165 minutes, and was stopped to land the release. At its rate the test step alone would take about 210 minutes, and coverage and the mutants (1,974 CPU s, about 1,000 s on two cores) come after it, so on two cores CI misses both its 90-minute budget and the two-hour limit. Tests ran at 1.1 to 2 times their `cpu=` fields on this machine. Two rounds of cuts (shared builds, lighter or link-time optimized builds, counters off on full-size and 25 s loop tests, print-only model figures moved to `make track-e1-figures`) did not close it. On 8 cores CI fits easily. |
 | E1 tracking at 30 dB-Hz | One of the 12 runs of `track_e1_30dbhz` slips the carrier (the E1-B run at -274 Hz), in its third run as in its second. Its code error meets the target (0.0179 chip, 0.87 times the BOC(1,1) textbook). At 30 dB-Hz an E1 prompt loses 1.5 to 1.8 dB against the replica on the 4.092 Msps stream, and a channel with little code Doppler stays for seconds at a sample grid phase that loses up to 0.8 dB more, plus the requantizer's loss, so the PLL runs at its threshold. The bit-exact loop model carries only the average loss and slips in 1 of 480 runs (`loop_e1_slip_30`), so it under-predicts the RTL. The two configurations tried are in `doc/results_tracking.rst`. |
 | E1 lost lock | E1 has no pull-in and no acquisition. An E1 channel that loses lock holds its DLL on weak blocks and follows only the carrier aid, so its code drifts (0.57 chip after 10 s in one model run), and the host must restart it. |
