@@ -1390,8 +1390,77 @@ and 400 simulated runs of a first-order loop of that bandwidth gave 7.7%. The
 about one seed in 1,000. At 12 s per channel it would be 2.3 standard
 deviations, or about one seed in 50.
 
+Disk
+~~~~
+
+A CI run of the release 1.2 tree ran out of disk at the start of the mutant
+step. Its build folder had grown to 19.5 GB by the end of a repeat run: every
+top-level testbench build kept about 200 MB of precompiled headers and
+objects, the top-level tests left sample files, ADC logs and traces of 20 to
+600 MB each, and every mutant left its copy of the tree with its own build.
+The test runner now removes a build's objects and precompiled headers once
+the binary is linked (the compiler cache keeps them for a rebuild), ``make
+test`` passes ``--tidy``, which removes every output over 1 MiB of a passed
+test other than its logs and counters, and each mutant's copy is removed after
+its run, its runner output kept as ``build/mutants/ID.log``. ``make
+test-NAME`` keeps every output. ``.ci/run`` prints the free disk at its start
+and the build folder's size at its end. The first CI run with these changes
+ended with a build folder of 1.46 GB.
+
 Timing
 ~~~~~~
+
+The CPU time of the CI steps was cut once more, test by test, with every
+output the same unless stated. The figures are CPU seconds on the loaded
+8-core machine, where they vary by about 15% from run to run.
+
+=================================  =========  =========  =====================================================
+Part                               Before     After      What changed
+=================================  =========  =========  =====================================================
+Top-level tests (56)               6,795      6,144      the default top-level testbench at -O2 with
+                                                         link-time optimization, sample files written a row at
+                                                         a time, the DC model on plain integers
+Nine top-level tests without       1,974      1,062      run on the second simulator (``sim=second``), and
+counters                                                 three Verilator builds of about 100 to 250 less
+Interference and tracking trials   2,729      2,119      four sample paths per harness run from binary ADC
+                                                         files, L1 pairs every 12 cycles in the tracking
+                                                         harness, the same records and figures
+Loop statistics tests (7)          1,270      965        the loop testbench's monitor without queue temporaries,
+                                                         the E1 slip test's model runs on arrays, then the 25 s
+                                                         tests on the second simulator (64 to 74 CPU s each)
+Mutants (66 rows)                  about      1,276      each row's tests one at a time, cheapest first, up to
+                                   1,900                 the first kill
+Proofs (seven tasks)               439        281        Bitwuzla or Yices without unrolling (formal plan)
+=================================  =========  =========  =====================================================
+
+One run of ``.ci/run`` on a fresh clone of the final tree before the last
+change to ``top_e1_move_split``, pinned with ``taskset -c 2-5`` to four cores
+of the 8-core machine while other work ran on the other four, passed 315
+checks with none failing in 3,518 s: lint and elab, 245 tests with the two
+listed known failures (2,969 s for the test step, 8,697 CPU seconds in the
+tests and 1,923 in 55 builds), coverage (lines 98.1%, branches 90.1%, 26 of
+26 cover points), 21 proofs (845 CPU seconds) and 66 mutant rows (548 s).
+Against the CI run of the release tree on the same machine the tests and
+builds took 10,620 CPU seconds instead of 14,352. The branch figure led to
+the change that counts ``top_e1_move_split`` again (see Coverage), which adds
+about 300 CPU seconds with its build, and ``make coverage`` gave 96.2% with
+that test's database added to the same run.
+
+The same tree ran ``.ci/run`` on a fresh clone pinned with ``taskset -c 0,1``
+to two cores of the 8-core machine, beside the four-core run and other work
+on the other six cores. It passed 315 checks with none failing in 6,968 s
+(116 minutes): the test step took 5,896 s (8,575 CPU seconds in the tests and
+1,924 in the builds), the 21 proofs 1,209 s beside it (858 CPU seconds),
+and coverage and the mutants (1,072 s) came after it, with a build folder of
+1.46 GB at the end. So on two cores CI stays within the two-hour limit by
+only about four minutes, counting ``top_e1_move_split`` again takes about two
+and a half of them, and the 90-minute budget is missed by 26 minutes (about 28 with that test). The largest
+items left are the counted top-level tests on Verilator (``top_acq_cap_timeout``
+alone took 484 CPU seconds there against 62 on the second simulator) and the
+interference trials.
+
+Earlier measurements
+~~~~~~~~~~~~~~~~~~~~
 
 One run of ``.ci/run`` on a fresh clone of the release, before these
 changes, took 2,270 s on the 8-core machine. Its tests took 11,632 CPU
