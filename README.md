@@ -221,7 +221,7 @@ found by a probe or by reasoning.
 | E1 dumps missed in a row | The loop follows E1 symbol timing across up to three dumps missed in a row, from the quarter index. Four or more in a row cannot be seen there, so the position falls behind by whole code periods until the next start (loop specification, Missed dumps). |
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
-| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. |
+| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. After those runs the loop engine's micro-operation table gained the 23 entries of the E1 missed-dump step, and `make synth`, `make pnr-gnl_loop`, the equivalence runs and the gate-level checks were not run again on that RTL. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
