@@ -502,8 +502,6 @@ def main():
     def harness_key(test):
         return build_key(every_test[test["harness"]], args.define, counted(every_test[test["harness"]]))
 
-    # Expected CPU seconds come from the last run's record in this build folder,
-    # else from the test's cpu= field, else a small default
     # Lines with sim=second run on the second simulator, which builds as it
     # runs, so they need no testbench build. Without its command they fail.
     def simulator(test):
@@ -513,6 +511,8 @@ def main():
             return args.second_sim_cmd or MISSING_SIM
         return None
 
+    # Expected CPU seconds come from the last run's record in this build folder,
+    # else from the test's cpu= field, else a small default
     build_tasks = {}
     if not args.sim_cmd:
         keys = {build_key(t, args.define, counted(t)) for t in tests if not simulator(t)}
