@@ -286,8 +286,12 @@ Offset  Name        Type  Reset  Fields
 0x0300  DEC_L1_TRK  RW    0      [15:0] rq_target, [19:16] rq_loop_log2, [20] rq_freeze, [31:24] rq_manual
 0x0304  DEC_L1_ACQ  RW    0      Same fields for the L1 acquisition stream
 0x0308  DEC_L5_TRK  RW    0      Same fields for the L5 tracking stream
-0x030C  DEC_STATUS  RO    0      [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
+0x030C  DEC_STATUS  RO    build  [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
 ======  ==========  ====  =====  =========================================================================
+
+Each level of ``DEC_STATUS`` starts at 32 after a core reset (decimation
+specification, Level loop), so the register reads 0x00202020 until samples
+arrive, and 0x00002020 with EN_L5 = 0.
 
 With EN_L5 = 0 the L5 blocks stay in the map. Their configuration registers
 are written and read as usual but drive nothing, and their status registers

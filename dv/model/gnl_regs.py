@@ -55,7 +55,9 @@ def build_values(params):
     build0 = params["NUM_LANES"] | (params["NUM_L1_CH"] << 16) | (l5 << 24)
     build1 = (params["CODE_CHIPS"] | (params["JOB_DEPTH"] << 16) | (params["EN_L5"] << 24)
               | (params["EN_MPMON"] << 25))
-    return {"BUILD0": build0, "BUILD1": build1}
+    # Requantizer levels start at 32, and the L5 level reads zero without L5
+    dec_status = 0x00002020 | (0x20 << 16 if params["EN_L5"] else 0)
+    return {"BUILD0": build0, "BUILD1": build1, "DEC_STATUS": dec_status}
 
 
 def parse_tables(text):
