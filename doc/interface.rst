@@ -219,12 +219,15 @@ Bit  Name            Set when
 a write of one to the same bit in the same cycle leave the bit set.
 
 REFUSE bits. A refused request ends in SLVERR, changes nothing else, and sets
-``STATUS.REFUSED`` and every cause bit that applies:
+``STATUS.REFUSED`` and its cause bits. A channel command or a seed is checked
+in steps and reports the causes of the step that refused it (see Channel
+programming and Seeding). Any other request sets every cause bit that applies:
 
 ===  ==========  =======================================================================================================
 Bit  Name        Request refused
 ===  ==========  =======================================================================================================
-0    PENDING     Any write to a channel (other than CANCEL) whose commit is still pending, a seed to such an L5 channel
+0    PENDING     A write to a channel (other than CANCEL or a CMD of zero) whose commit is still pending, a seed to such
+                 an L5 channel
 1    MARGIN      A START whose start SC is less than START_MARGIN (4,092) samples ahead of SC
 2    QUEUE_FULL  A job submitted while JOB_DEPTH jobs are held
 3    NC          A search job with NC of 0 or above 64
@@ -463,9 +466,10 @@ Channel programming
 
 A channel is programmed in two steps. The host writes the shadow words, which
 changes nothing in the datapath, and then writes ``CH_CMD`` with exactly one
-bit set. Each command bumps the channel's 4-bit commit generation, travels to
-the tracking datapath as one ``trk_cmt_t``, and sets the channel's pending
-flag until gnl_trk reports the commit done. Dumps and loop updates carry the
+bit set. A ``CH_CMD`` write of zero is accepted and does nothing, also on a
+reserved or pending channel. Each command bumps the channel's 4-bit commit
+generation, travels to the tracking datapath as one ``trk_cmt_t``, and sets
+the channel's pending flag until gnl_trk reports the commit done. Dumps and loop updates carry the
 generation they were computed under, and the datapath drops any from an older
 one, so an update computed before a command never lands after it.
 
@@ -500,20 +504,31 @@ begins at or after it, if ``start_sc`` is not a pair boundary). A NCO commit
 wins over a loop update at the same epoch because the update carries the old
 generation.
 
-The checks made on a command, in terms of the REFUSE causes, are:
+A command is checked in the steps below, in this order, and a refusal reports
+only the causes of the first step that fails.
 
-* every command: RESERVED if a job holds the channel, BAD_CMD if more than
-  one bit is set, PENDING if a commit is still pending (CANCEL excepted),
-* COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to +256
-  (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to -13, the
-  prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5 and 6 lie
-  within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230.
-  The shadow's signal type decides SIG_TYPE and whether the E1 limits of
-  SPACING and CODE_LEN apply (see Galileo E1 channels),
-* COMMIT_CFG to an enabled channel: SIG_FIXED if the shadow's signal type or
-  code length differs from the channel's,
-* START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the command
-  is checked, and BAD_CMD if the channel is enabled.
+1. RESERVED if a job holds the channel, with BAD_CMD if more than one bit is
+   set.
+2. BAD_CMD if more than one bit is set. A CANCEL that passes this step is
+   accepted.
+3. PENDING if a commit is still pending.
+4. The checks of the command itself, reported together. DISABLE and
+   COMMIT_NCO have none, and the others have these:
+
+   * COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to
+     +256 (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to
+     -13, the prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5
+     and 6 lie within plus or minus 256. CODE_LEN unless the code length is 1
+     to 10,230. The shadow's signal type decides SIG_TYPE and whether the E1
+     limits of SPACING and CODE_LEN apply (see Galileo E1 channels),
+   * COMMIT_CFG to an enabled channel: SIG_FIXED if the shadow's signal type
+     or code length differs from the channel's,
+   * START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the
+     command is checked, and BAD_CMD if the channel is enabled.
+
+So a write of 0x3 to a channel whose start is pending is refused with BAD_CMD
+alone (REFUSE 0x00800), and a START there with PENDING alone (0x00001), even
+when its ``start_sc`` is too close or the shadow holds taps out of range.
 
 For example, to start channel 5 about 1 ms ahead the host writes the shadow
 words, reads ``SC_LO`` and ``SC_HI``, writes ``SC + 40,920`` to
@@ -573,8 +588,11 @@ A write of ``SEED_REQ`` reads the L1 channel's status from gnl_loop and sends
 is refused with BIT_SYNC if the L1 channel has no bit sync, SEED_CH if the
 channel numbers do not name an L1 and a disabled, unreserved L5 channel of the
 build or the L1 channel was last started as E1, and PENDING if the L5 channel
-has a commit pending. The write response
-returns once gnl_loop has taken the request.
+has a commit pending, all that apply together. BIT_SYNC is judged only when
+EN_L5 = 1 and the first number names an L1 channel of the build. A seed whose
+first channel is absent or an L5 channel, and every seed with EN_L5 = 0, is
+refused with SEED_CH and without BIT_SYNC, whatever the bit sync. The write
+response returns once gnl_loop has taken the request.
 
 Galileo E1 channels
 ~~~~~~~~~~~~~~~~~~~
