@@ -36,6 +36,12 @@ o_irq                 out     1      core    Level interrupt, OR of the sticky s
 o_pps                 out     1      core    Pulse per second
 ====================  ======  =====  ======  ============================================================
 
+``i_time_mark`` is sampled only at the rising edges of ``i_sample_clk``. A
+mark must therefore stay high for at least one sample period plus the setup
+time of the capture flop (about 25 ns in the product), and low for as long
+before the next mark. A shorter pulse can fall between two edges and is never
+recorded, and two marks with a shorter gap between them merge into one.
+
 The AXI4 master has no read channels. Its attributes are fixed: ``awid`` is 0,
 ``awlen`` is 7, ``awsize`` is 3 (8 bytes), ``awburst`` is INCR, ``awcache`` is
 ``0011`` (normal, bufferable, modifiable) and ``awprot`` is 0. Every beat has
@@ -62,10 +68,11 @@ Resets
 ------
 
 Each domain has its own active-low reset, synchronized inside the block and
-used synchronously. No port accepts a transfer while the logic behind it is in
-reset: the AXI4-Lite ``awready``, ``wready``, ``arready``, ``bvalid`` and
-``rvalid`` and the master's ``awvalid`` and ``wvalid`` are held low, and
-front-end samples are ignored. The first core cycle after the synchronized
+used synchronously. A reset must be held low for at least two edges of its
+own clock, and that clock must run meanwhile. No port accepts a transfer
+while the logic behind it is in reset: the AXI4-Lite ``awready``,
+``wready``, ``arready``, ``bvalid`` and ``rvalid`` and the master's
+``awvalid`` and ``wvalid`` are held low, and front-end samples are ignored. The first core cycle after the synchronized
 reset ends can already accept an AXI4-Lite request.
 
 A core reset alone clears every register, job, channel and ring to its reset
@@ -833,9 +840,11 @@ bounds.
 Time base
 ---------
 
-SC is the 64-bit count of samples popped from the sample FIFO, and every time
-in the registers and records is an SC value. ``SC_LO`` returns the live low
-word and latches the high word for the next ``SC_HI`` read.
+SC is a 64-bit count of the samples popped from the sample FIFO. The first
+sample after a core reset has SC 0, and every time in the registers and
+records is an SC value. ``SC_LO`` returns the live low word of the latest
+sample's SC (0 before the first sample) and latches the high word for the
+next ``SC_HI`` read.
 
 The time base is invalid after a core reset and after every sample restart,
 and the host makes it valid with ``TIMEBASE.REARM``. While it is invalid no
@@ -858,16 +867,18 @@ An epoch is an L1 pair boundary, so it is programmed in pairs of 20 samples
 valid, the next epoch is armed in gnl_trk as soon as the latch buffer is
 empty, provided it lies more than 40 samples ahead of SC. ``o_meas_arm`` is
 then held high, with ``o_meas_sc`` equal to 20 x ``MEAS_NEXT``, until
-``i_meas_done``. ``MEAS_NEXT`` then advances by
-``MEAS_PERIOD``. gnl_trk writes one ``meas_t`` per channel enabled at the
-epoch and then raises ``i_meas_done``, also when no channel was enabled. Only
-then do the records go to the measurement ring, in the order gnl_trk wrote
-them. An epoch that comes within 40 samples while the buffer is still armed or
-draining is skipped, counted in ``MEAS_SKIPPED`` and flagged by
-``STATUS.MEAS_SKIP``. A record never mixes two epochs. The host should
-program ``MEAS_NEXT`` ahead of SC before it sets ``MEAS_EN``, because every
-epoch that SC has already passed is counted as skipped while the block steps
-through them, one every two cycles.
+``i_meas_done``. ``MEAS_NEXT`` advances by ``MEAS_PERIOD`` as the epoch is
+armed. An armed epoch stays armed and is recorded at its pair, whatever is
+written to ``MEAS_EN`` or ``MEAS_NEXT`` meanwhile. gnl_trk writes one
+``meas_t`` per channel enabled at the epoch and then raises ``i_meas_done``,
+also when no channel was enabled. The ``rec_meas`` bit of ``CH_TAP6`` is
+stored and has no effect. Only then do the records go to the measurement
+ring, in the order gnl_trk wrote them. An epoch that comes within 40
+samples while the buffer is still armed or draining is skipped, counted in
+``MEAS_SKIPPED`` and flagged by ``STATUS.MEAS_SKIP``. A record never mixes
+two epochs. The host should program ``MEAS_NEXT`` ahead of SC before it
+sets ``MEAS_EN``, because every epoch that SC has already passed is counted
+as skipped while the block steps through them, one every two cycles.
 
 The tracking scheduler refuses a pair when its band's pair ring is full
 (``STATUS.TRK_OVERRUN_L1`` or ``STATUS.TRK_OVERRUN_L5``). If the refused pair
