@@ -81,11 +81,13 @@ in pair order. A concurrent assertion checks that every channel of a pass's
 mask is issued exactly once.
 
 A channel is written back 10 cycles after it is issued and can be issued
-again in the 11th cycle. At the fastest test rate (an input sample every third
-core cycle) an L5 pair lands every 12 cycles, so a channel is never held up by
-its own previous service at that rate. At the product rate a full load of 48
-L1 and 24 L5 channels needs 168 services per 240 cycles, plus one cycle per
-pass to load its mask (174 cycles).
+again in the 11th cycle. At the product rate a full load of 48 L1 and 24 L5
+channels needs 168 services per 240 cycles, plus one cycle per pass to load
+its mask (174 cycles). Only the product rate is sized for the full load. At
+faster test rates the L5 passes that queue behind an L1 pass issue each
+channel at most every 11 cycles, so a load can overrun. For example, 24 L1
+and 2 L5 channels at an input sample every third core cycle overrun the L5
+ring, where L5 pairs land every 12 cycles.
 
 Carrier NCO and wipe-off
 ------------------------
@@ -343,7 +345,8 @@ an entry.
 Commit kind    Effect
 =============  ===========================================================================
 CMT_CFG        New chan_cfg_t (tap_off, code_len, rec_corr, rec_meas) at the next epoch.
-               Rates and phases are left alone.
+               The pair that holds the epoch still uses the old taps, also for s1 of a
+               split pair. Rates and phases are left alone.
 CMT_NCO        New carrier and code rates at the next epoch. Phases continue.
 CMT_START      Starts the channel on the first pair whose SC is at or after start_sc,
                with code_chip 0, code_frac and carr_phase from the commit, both rates,
