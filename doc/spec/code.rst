@@ -48,7 +48,7 @@ acquisition load carries its own in ``i_load_code``.
      - 12
      - Code memory word that holds chips 0 to 31 of a stored code.
 
-Poly and init bits at or above stage n must be zero.
+Poly and init bits above stage n (bit n and up) must be zero.
 
 LFSR convention
 ---------------
