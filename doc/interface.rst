@@ -72,8 +72,9 @@ used synchronously. A reset must be held low for at least two edges of its
 own clock, and that clock must run meanwhile. No port accepts a transfer
 while the logic behind it is in reset: the AXI4-Lite ``awready``,
 ``wready``, ``arready``, ``bvalid`` and ``rvalid`` and the master's
-``awvalid`` and ``wvalid`` are held low, and front-end samples are ignored. The first core cycle after the synchronized
-reset ends can already accept an AXI4-Lite request.
+``awvalid`` and ``wvalid`` are held low, and front-end samples are ignored.
+The first core cycle after the synchronized reset ends can already accept an
+AXI4-Lite request.
 
 A core reset alone clears every register, job, channel and ring to its reset
 value. ``i_core_rst_n`` is also ARESETn of both AXI interfaces, so the
@@ -871,14 +872,15 @@ then held high, with ``o_meas_sc`` equal to 20 x ``MEAS_NEXT``, until
 armed. An armed epoch stays armed and is recorded at its pair, whatever is
 written to ``MEAS_EN`` or ``MEAS_NEXT`` meanwhile. gnl_trk writes one
 ``meas_t`` per channel enabled at the epoch and then raises ``i_meas_done``,
-also when no channel was enabled. The ``rec_meas`` bit of ``CH_TAP6`` is
-stored and has no effect. Only then do the records go to the measurement
-ring, in the order gnl_trk wrote them. An epoch that comes within 40
+also when no channel was enabled. Only then do the records go to the
+measurement ring, in the order gnl_trk wrote them. An epoch that comes within 40
 samples while the buffer is still armed or draining is skipped, counted in
 ``MEAS_SKIPPED`` and flagged by ``STATUS.MEAS_SKIP``. A record never mixes
 two epochs. The host should program ``MEAS_NEXT`` ahead of SC before it
 sets ``MEAS_EN``, because every epoch that SC has already passed is counted
-as skipped while the block steps through them, one every two cycles.
+as skipped while the block steps through them, one every two cycles. The
+``rec_meas`` bit of ``CH_TAP6`` is stored and has no effect, because every
+enabled channel is recorded at every epoch.
 
 The tracking scheduler refuses a pair when its band's pair ring is full
 (``STATUS.TRK_OVERRUN_L1`` or ``STATUS.TRK_OVERRUN_L5``). If the refused pair
