@@ -70,6 +70,7 @@ module gnl_loop
   logic [   NUM_CH-1:0] ri_pend_r;
   logic [   NUM_CH-1:0] keep_pend_r;
   logic [   NUM_CH-1:0] ri_sweep_r;
+  logic [   NUM_CH-1:0] ri_clear_r;
   logic [2**CFG_AW-1:0] ri_sweep_all;
   logic [     CH_W-1:0] ri_first;
   logic                 ri_any;
@@ -134,6 +135,7 @@ module gnl_loop
   logic      [CH_W-1:0] ch_a_r;
   logic      [CH_W-1:0] ch_b_r;
   logic                 sweep_r;
+  logic                 clear_r;
   dump_t                dump_r;
   /* verilator lint_off UNUSEDSIGNAL */  // code setup and the L1 channel are used at dispatch only
   handoff_t             ho_r;
@@ -219,6 +221,7 @@ module gnl_loop
       ri_pend_r   <= '1;
       keep_pend_r <= '0;
       ri_sweep_r  <= '1;
+      ri_clear_r  <= '1;
       stat_pend_r <= 1'b0;
     end else begin
       case (disp_r)
@@ -228,8 +231,12 @@ module gnl_loop
         default: disp_r <= D_IDLE;
       endcase
 
+      // The sweep flag only picks the zero values. Whether the reinit clears
+      // sync, conf and fll is kept apart, because a real reinit that replaces
+      // the sweep's values must still clear what the RAM held before the reset.
       if (dispatch && pick_task == T_REINIT && !ri_first_keep) begin
-        ri_pend_r[CFG_AW'(pick_ch)] <= 1'b0;
+        ri_pend_r[CFG_AW'(pick_ch)]  <= 1'b0;
+        ri_clear_r[CFG_AW'(pick_ch)] <= 1'b0;
       end
       if (dispatch && pick_task == T_REINIT && ri_first_keep) begin
         keep_pend_r[CFG_AW'(pick_ch)] <= 1'b0;
@@ -263,6 +270,9 @@ module gnl_loop
       ch_a_r  <= pick_ch;
       ch_b_r  <= i_seed.l5_ch;
       sweep_r <= ri_sweep_all[CFG_AW'(pick_ch)];
+      // Only a reinit reads the clear flag, so it is indexed by the reinit
+      // channel and stays off the paths from the request ports
+      clear_r <= ri_clear_r[CFG_AW'(ri_first)];
       sc_r    <= i_sc;
       keep_r  <= (pick_task == T_REINIT) && ri_first_keep;
       keep_gen_r <= gen_top_all[CFG_AW'(pick_ch)];
@@ -450,7 +460,7 @@ module gnl_loop
       F_RI_GEN: field = keep_r ? data_t'(keep_gen_r) : data_t'(ri_gen);
       F_RI_CARR: field = data_t'($signed(ri_carr));
       F_RI_CODE: field = data_t'(ri_code);
-      F_RI_SWEEP: field = data_t'(sweep_r);
+      F_RI_SWEEP: field = data_t'(clear_r);
       F_HO_BIN: field = data_t'(ho_r.code_bin);
       F_HO_DOPP: field = data_t'(ho_r.dopp_bin);
       F_HO_CENTRE: field = data_t'(ho_r.centre_rate);
@@ -666,6 +676,14 @@ module gnl_loop
   a_keep_after_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dispatch && pick_task == T_REINIT && ri_first_keep |-> !ri_pend_r[CFG_AW'(pick_ch)]);
+  a_clear_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ri_clear_r & ~ri_pend_r) == '0);
+  a_sweep_values_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ri_pend_r & ri_sweep_r & ~ri_clear_r) == '0);
+  a_clear_before_tasks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dispatch && pick_task != T_REINIT |-> ri_clear_r == '0);
   a_dump_no_reinit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dispatch && pick_task == T_UPDATE |-> ri_pend_r == '0 && keep_pend_r == '0);
