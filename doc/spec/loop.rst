@@ -170,10 +170,12 @@ outputs. In the first ``NUM_CH`` cycles after reset the engine clears the
 loop configuration of every channel, one channel per cycle, and
 ``i_lcfg_we`` must stay low during that time. Every channel is also marked
 pending with zero values, so the engine then runs the reinit program once per
-channel (gen 0, zero rates, ``sweep`` set), about 100 cycles each. Dumps,
-hand-offs, seeds and status reads wait during this sweep, and are taken
-afterwards. A real ``i_reinit_valid`` that arrives during the sweep replaces
-the zero values of its channel.
+channel (gen 0, zero rates), about 100 cycles each. Dumps, hand-offs, seeds
+and status reads wait during this sweep, and are taken afterwards. A real
+``i_reinit_valid`` that arrives during the sweep replaces the zero values of
+its channel. Because the state RAM is not reset, the first reinit of each
+channel after a core reset clears ``sync``, ``conf`` and ``fll``, whether the
+sweep or a real request brings it.
 
 Datapath arithmetic
 -------------------
@@ -1424,8 +1426,8 @@ With ``rc``, ``kc`` the committed carrier and code rates (``rc`` signed 32-bit,
 
 So a start that follows a hand-off arms the confirmation, and a start that
 follows a seed keeps the seeded bit sync and edge. Any other reinit clears
-both. During the reset sweep ``gen``, ``rc`` and ``kc`` are 0 and ``sync``,
-``conf`` and ``fll`` are cleared. The phases of ``i_reinit_nco`` are not used.
+both, and so does the first reinit of a channel after a core reset (see
+Reset). The phases of ``i_reinit_nco`` are not used.
 
 Keep reinit
 ~~~~~~~~~~~
