@@ -1701,6 +1701,10 @@ floating-point expectations.
      - refusal before bit sync, then two seeds against the 115/154 Doppler and the start rule
    * - ``loop_reset``
      - three resets in mid-traffic, a dump offered in the first cycle after reset, tracking again afterwards
+   * - ``loop_reset_sweep``, ``loop_reset_sweep_l1only``
+     - host starts in random order during the reset sweep, after power-up with random state words, after a core
+       reset that follows hand-offs and after a second reset in mid-sweep, with every status and record as from
+       cleared loop state (both builds)
    * - ``loop_bn_30``, ``loop_bn_35``, ``loop_bn_45``
      - DLL noise bandwidth at 30, 35 and 45 dB-Hz within 25% of the programmed value, from long runs on model-made dumps
    * - ``loop_fll_pullin``

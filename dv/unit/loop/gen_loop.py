@@ -103,6 +103,9 @@ class Writer:
         # Records still due at the reset are dropped by the testbench
         self.expect.append("X")
 
+    def wait(self, cycles):
+        self.cmds.append("W %d" % cycles)
+
     def globals(self, sec_code, sec_len, jump_limit):
         """E1 secondary code, its length and the move limit, as gnl_time drives them."""
         self.model.globals(sec_code, sec_len, jump_limit)
@@ -491,6 +494,77 @@ def scenario_reset(args, w, rng):
     run_tracking(w, rng, 1, 0, 40.0, 700.0, 5.0, 120, cfg, gen=9)
     w.status(1)
     return {}
+
+
+# Most cycles between two host commits while the reset sweep runs, against about 100 per channel of the sweep
+SWEEP_GAP = 60
+
+
+def sweep_starts(w, rng, channels):
+    """Full reinits of the channels in random order while the reset sweep runs, a keep reinit after every
+    third, each channel with its own rates, the default gains and lock threshold 0."""
+    starts = {}
+    for i, ch in enumerate(rng.permutation(channels).tolist()):
+        band = w.model.band(ch)
+        fs = FS_L5 if band else FS_L1
+        w.wait(int(rng.integers(0, SWEEP_GAP)))
+        w.cfg(ch, default_cfg(band, lock=0))
+        dopp = float(rng.uniform(-4000.0, 4000.0))
+        carr = int(round(dopp * rate_per_hz(fs)))
+        code = nominal_code(band) + lm.mul(carr, lm.AID_L5 if band else lm.AID_L1, 37)
+        gen = int(rng.integers(1, 16))
+        w.reinit(ch, gen, carr, code)
+        if i % 3 == 2:
+            gen = (gen + 1) % 16
+            w.keep(ch, gen)
+        starts[ch] = dict(dopp=dopp, carr=carr, code=code, gen=gen)
+    return starts
+
+
+def sweep_track(w, rng, starts, ms):
+    """Statuses of every channel, ms closed-loop dumps of strong signals on the started channels, and their
+    statuses again."""
+    for ch in range(w.model.num_ch):
+        w.status(ch)
+    sims, rates = {}, {}
+    for ch, s in starts.items():
+        band = w.model.band(ch)
+        sims[ch] = SimChannel(rng, ch, band, 45.0, s["dopp"], 0.0, fast_noise=True, nh=bool(band),
+                              bit_offset=int(rng.integers(0, 20)))
+        rates[ch] = [(s["carr"], s["code"])] * 2
+    for n in range(ms):
+        for ch, s in starts.items():
+            cr, kr = rates[ch][n]
+            out = w.dump(sims[ch].step(cr, kr, s["gen"], partial=(n == 0)))
+            rates[ch].append((lm.s32(out["upd"][2]), out["upd"][3]) if out["upd"] is not None else rates[ch][-1])
+    for ch in starts:
+        w.status(ch)
+
+
+def scenario_reset_sweep(args, w, rng):
+    """Host starts that meet the reset sweep begin from cleared loop state: after power-up (with +power_up, random
+    RAM contents), after a core reset that follows hand-offs, and after a second core reset in mid-sweep."""
+    num_ch, num_l1 = w.model.num_ch, w.model.num_l1
+    count = min(num_ch, args.runs)
+    first = sorted(rng.choice(num_ch, count, replace=False).tolist())
+    sweep_track(w, rng, sweep_starts(w, rng, first), args.ms)
+
+    # Hand-offs arm the confirmation and the pull-in FLL of their channels, and no start follows
+    handed = sorted(rng.choice(num_l1, min(num_l1, 8), replace=False).tolist())
+    for i, ch in enumerate(handed):
+        snap = MS_SC * 1000 * (i + 2)
+        w.handoff(handoff_request(rng, i % 8, ch, float(rng.uniform(-3000.0, 3000.0)), snap),
+                  snap + HANDOFF_DELAY_SC)
+    w.status(handed[0])
+    w.reset(0)
+
+    # Starts cut short by a second reset in mid-sweep
+    others = [ch for ch in range(num_ch) if ch not in handed]
+    second = sorted(handed + rng.choice(others, max(0, count // 2 - len(handed)), replace=False).tolist())
+    sweep_starts(w, rng, second[len(second) // 2:])
+    w.reset(int(rng.integers(0, 4 * SWEEP_GAP)))
+    sweep_track(w, rng, sweep_starts(w, rng, second), args.ms)
+    return dict(first=first, handed=handed, second=second)
 
 
 def scenario_cn0(args, w, rng):

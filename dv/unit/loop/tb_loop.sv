@@ -311,6 +311,7 @@ module tb_loop
     longint unsigned wide0;
     longint unsigned wide1;
     int n;
+    bit power_up;
 
     if (!$value$plusargs("bp=%d", bp_percent)) begin
       bp_percent = 0;
@@ -342,12 +343,25 @@ module tb_loop
     sec_code     = '0;
     sec_len      = '0;
     jump_limit   = BUMP_W'(JUMP_LIMIT_RESET);
+
+    // Random state words, as a RAM may hold after power-up
+    power_up     = $test$plusargs("power_up");
+    if (power_up) begin
+      foreach (dut.u_state_ram.g_model.mem[k]) begin
+        dut.u_state_ram.g_model.mem[k] = {$urandom(), $urandom()};
+      end
+    end
     wait_cycles(5);
     rst_n = 1'b1;
 
-    // The reset sweep runs first
-    wait_cycles(20);
-    while (dut.disp_r != 2'd0 || dut.ri_any) @(posedge clk);
+    // The reset sweep runs first, or with +power_up the commands start as soon as
+    // the loop configuration is cleared
+    if (power_up) begin
+      while (dut.filling) @(posedge clk);
+    end else begin
+      wait_cycles(20);
+      while (dut.disp_r != 2'd0 || dut.ri_any) @(posedge clk);
+    end
 
     cmd_fd = $fopen("cmds.txt", "r");
     if (cmd_fd == 0) begin
@@ -414,6 +428,10 @@ module tb_loop
           rst_n = 1'b1;
           resets++;
           while (dut.filling) @(posedge clk);
+        end
+        "W": begin
+          n = $sscanf(line, "W %d", a[0]);
+          wait_cycles(a[0]);
         end
         "G": begin
           n = $sscanf(line, "G %d %d %d", a[0], a[1], a[2]);
