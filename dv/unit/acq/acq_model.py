@@ -83,14 +83,16 @@ def pass_partials(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate):
     return out_i, out_q
 
 
-def pass_stream(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate, last_pass, resume=0, more_segments=0):
+def pass_stream(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate, last_pass, number, resume=0,
+                more_segments=0):
     """Stream beats of one pass or segment: (lane, first_ms, last_ms, mask, four (i, q) points)."""
     ms_samples = 2 * len(code)
     out_i, out_q = pass_partials(snapshot, code, lanes, start_bin, nc_ms, snap_ms, rate)
     beats = []
     for ms in range(nc_ms):
         for lane in range(lanes):
-            mask = int(bool(last_pass) and start_bin + lane >= ms_samples)
+            # lanes of the last pass past the job's own 2 CODE_CHIPS bins repeat its first bins
+            mask = int(bool(last_pass) and number * lanes + lane >= ms_samples)
             for beat in range(BEATS):
                 points = []
                 for k in range(4):

@@ -69,25 +69,26 @@ def main():
     original_snapshot = snapshot.copy()
 
     # Passes: start_bin, nc_ms, snap_ms, rate, last_pass, wait_before, parity_fault, and optionally
-    # resume, more_segments, cut by the reset, and offered in the first cycle after it
+    # resume, more_segments, cut by the reset, offered in the first cycle after it, and the pass
+    # number in its job (the line number when left out)
     cut_after = -1
     if args.case == "basic":
-        passes = [(2040, 2, 3, rate, 0, 0, 0), (2040, 1, 0, rate, 1, 0, 0),
+        passes = [(2040, 2, 3, rate, 0, 0, 0), (2040, 1, 0, rate, 1, 0, 0, 0, 0, 0, 0, 255),
                   (0, 3, 17, rate_of(-3e-3), 0, 0, 0), (1000, 1, 5, rate_of(0.1234), 0, 0, 0)]
     elif args.case == "wide":
-        passes = [(1920, 2, 0, rate, 1, 0, 0), (1990, 2, 4, rate, 0, 0, 0),
+        passes = [(1920, 2, 0, rate, 1, 0, 0, 0, 0, 0, 0, 15), (1990, 2, 4, rate, 0, 0, 0),
                   (0, 1, 10, rate_of(0.01), 0, 0, 0)]
     elif args.case == "segments":
         # a pass in three segments, then a masked last pass in two
         passes = [(2040, 3, 0, rate, 0, 0, 0, 0, 1), (2040, 2, 5, rate, 0, 0, 0, 1, 1),
-                  (2040, 1, 19, rate, 0, 0, 0, 1, 0), (2040, 2, 9, rate, 1, 0, 0, 0, 1),
-                  (2040, 1, 14, rate, 1, 0, 0, 1, 0), (1000, 1, 3, rate, 0, 0, 0)]
+                  (2040, 1, 19, rate, 0, 0, 0, 1, 0), (2040, 2, 9, rate, 1, 0, 0, 0, 1, 0, 0, 255),
+                  (2040, 1, 14, rate, 1, 0, 0, 1, 0, 0, 0, 255), (1000, 1, 3, rate, 0, 0, 0)]
     elif args.case == "reset":
         # The reset lands in the stream of the second millisecond of a three-ms
         # pass, while the third is in the lanes
         cut_after = 16 * args.lanes + 50
         passes = [(2040, 2, 3, rate, 0, 0, 0), (1000, 3, 5, rate_of(0.02), 0, 0, 0, 0, 0, 1, 0),
-                  (2040, 2, 0, rate, 1, 0, 0, 0, 0, 0, 1), (1000, 1, 7, rate, 0, 0, 0)]
+                  (2040, 2, 0, rate, 1, 0, 0, 0, 0, 0, 1, 255), (1000, 1, 7, rate, 0, 0, 0)]
     elif args.case == "parity":
         passes = [(2040, 1, 2, rate, 0, 0, 0), (8, 2, 6, rate, 0, 1, 1),
                   (2040, 2, 9, rate, 0, 1, 0)]
@@ -102,8 +103,8 @@ def main():
     fault_index = -1
     reset_beat = -1
     post_addr, post_word = 0, 0
-    passes = [p + (0, 0, 0, 0)[:11 - len(p)] for p in passes]
-    for start, nc_ms, snap_ms, pass_rate, last, _, fault, resume, more, cut, post in passes:
+    passes = [p + (0, 0, 0, 0, line)[len(p) - 7:] for line, p in enumerate(passes)]
+    for start, nc_ms, snap_ms, pass_rate, last, _, fault, resume, more, cut, post, number in passes:
         if fault:
             fault_index = snap_ms * ms_samples + 100
             snapshot[fault_index] ^= 0x80
@@ -118,7 +119,7 @@ def main():
                                                   np.zeros(SNAP_BYTES, dtype=np.int64))
             post_word = int("".join(f"{int(b):02x}" for b in reversed(snapshot[chunk])), 16)
         stream = acq_model.pass_stream(snapshot, code, args.lanes, start, nc_ms, snap_ms,
-                                       pass_rate, last, resume, more)
+                                       pass_rate, last, number, resume, more)
         if cut:
             stream = stream[:cut_after]
             reset_beat = len(beats) + cut_after
@@ -148,9 +149,9 @@ def main():
         f.writelines(f"{c}\n" for c in code)
     with open("passes.txt", "w") as f:
         f.write(f"{len(passes)}\n")
-        for start, nc_ms, snap_ms, pass_rate, last, wait, fault, resume, more, cut, post in passes:
+        for start, nc_ms, snap_ms, pass_rate, last, wait, fault, resume, more, cut, post, number in passes:
             f.write(f"{start} {nc_ms} {snap_ms} {pass_rate:08x} {last} {wait} {fault} {resume} {more} "
-                    f"{cut} {post}\n")
+                    f"{cut} {post} {number}\n")
 
     def part(value):
         return value & 0x3FF

@@ -246,6 +246,7 @@ module tb_acq #(
     int more_segments;
     int cut;
     int post;
+    int number;
 
     if (!$value$plusargs("MS_CYCLES=%d", ms_cycles_expected)) ms_cycles_expected = 0;
     snap_file   = $fopen("snap.hex", "r");
@@ -288,7 +289,7 @@ module tb_acq #(
     for (int p = 0; p < num_passes; p++) begin
       void'($fscanf(
           pass_file,
-          "%d %d %d %h %d %d %d %d %d %d %d\n",
+          "%d %d %d %h %d %d %d %d %d %d %d %d\n",
           start_bin,
           nc_ms,
           snap_ms,
@@ -299,14 +300,15 @@ module tb_acq #(
           resume,
           more_segments,
           cut,
-          post
+          post,
+          number
       ));
       pass_table[p].start_bin     = BIN_W'(start_bin);
       pass_table[p].nc_ms         = 7'(nc_ms);
       pass_table[p].snap_ms       = 5'(snap_ms);
       pass_table[p].centre_rate   = rate;
       pass_table[p].last_pass     = last_pass[0];
-      pass_table[p].pass          = PASS_W'(p);
+      pass_table[p].pass          = PASS_W'(number);
       pass_table[p].resume        = resume[0];
       pass_table[p].more_segments = more_segments[0];
       pass_wait[p]                = wait_before[0];
