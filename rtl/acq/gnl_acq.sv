@@ -202,7 +202,7 @@ module gnl_acq
   logic       [       6:0] ext_nc_ms;
   logic       [RATE_W-1:0] ext_rate;
   logic                    ext_last_pass;
-  logic       [ BIN_W-1:0] ext_start_bin;
+  logic       [PASS_W-1:0] ext_pass;
   logic       [       4:0] byte_index;
   snap_byte_t              sample_byte;
   logic                    ms_first;
@@ -216,7 +216,7 @@ module gnl_acq
   assign ext_nc_ms = slot_r[ext_ptr_r].nc_ms;
   assign ext_rate = slot_r[ext_ptr_r].centre_rate;
   assign ext_last_pass = slot_r[ext_ptr_r].last_pass;
-  assign ext_start_bin = slot_r[ext_ptr_r].start_bin;
+  assign ext_pass = slot_r[ext_ptr_r].pass;
   assign byte_index = ext_active_r ? byte_ptr_r : slot_s0_r[ext_ptr_r][4:0];
   assign sample_byte = fifo_r[fifo_rd_r][byte_index*8+:8];
   assign ms_first = ms_sample_r == '0;
@@ -387,7 +387,7 @@ module gnl_acq
       .i_fill_last_ms  (pass_last_ms),
       .i_fill_final_ms (pass_last_ms && !slot_r[ext_ptr_r].more_segments),
       .i_fill_last_pass(ext_last_pass),
-      .i_fill_start_bin(ext_start_bin),
+      .i_fill_pass     (ext_pass),
       .o_fill_ok       (fill_ok),
       .i_drain_we      (drain_we),
       .i_drain_buf     (drain_buf),

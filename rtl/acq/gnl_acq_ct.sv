@@ -25,7 +25,7 @@ module gnl_acq_ct
     input  logic                i_fill_last_ms,
     input  logic                i_fill_final_ms,
     input  logic                i_fill_last_pass,
-    input  logic  [  BIN_W-1:0] i_fill_start_bin,
+    input  logic  [ PASS_W-1:0] i_fill_pass,
     output logic  [        1:0] o_fill_ok,
     input  logic                i_drain_we,
     input  logic                i_drain_buf,
@@ -53,26 +53,26 @@ module gnl_acq_ct
   localparam int unsigned WORD_W = 2 * $bits(part_t);
 
   // Buffer state
-  logic [      1:0]            filling_r;
-  logic [      1:0]            full_r;
-  logic [      1:0]            tag_first_r;
-  logic [      1:0]            tag_last_r;
-  logic [      1:0]            tag_final_r;
-  logic [      1:0]            tag_last_pass_r;
-  logic [      1:0][BIN_W-1:0] tag_start_bin_r;
+  logic [       1:0]             filling_r;
+  logic [       1:0]             full_r;
+  logic [       1:0]             tag_first_r;
+  logic [       1:0]             tag_last_r;
+  logic [       1:0]             tag_final_r;
+  logic [       1:0]             tag_last_pass_r;
+  logic [       1:0][PASS_W-1:0] tag_pass_r;
 
   // Stream state
-  logic                        stream_r;
-  logic                        stream_buf_r;
-  logic                        next_buf_r;
-  logic [CNT_W-1:0]            stream_cnt_r;
-  logic                        stream_first_r;
-  logic                        stream_last_r;
-  logic                        stream_final_r;
-  logic                        stream_last_pass_r;
-  logic [BIN_W-1:0]            stream_start_bin_r;
-  logic                        stream_end;
-  logic                        stream_start;
+  logic                          stream_r;
+  logic                          stream_buf_r;
+  logic                          next_buf_r;
+  logic [ CNT_W-1:0]             stream_cnt_r;
+  logic                          stream_first_r;
+  logic                          stream_last_r;
+  logic                          stream_final_r;
+  logic                          stream_last_pass_r;
+  logic [PASS_W-1:0]             stream_pass_r;
+  logic                          stream_end;
+  logic                          stream_start;
 
   assign stream_end   = stream_r && (stream_cnt_r == CNT_W'(STREAM_CYCLES - 1));
   assign stream_start = full_r[next_buf_r] && (!stream_r || stream_end);
@@ -106,7 +106,7 @@ module gnl_acq_ct
       tag_last_r[i_fill_buf]      <= i_fill_last_ms;
       tag_final_r[i_fill_buf]     <= i_fill_final_ms;
       tag_last_pass_r[i_fill_buf] <= i_fill_last_pass;
-      tag_start_bin_r[i_fill_buf] <= i_fill_start_bin;
+      tag_pass_r[i_fill_buf]      <= i_fill_pass;
     end
   end
 
@@ -135,7 +135,7 @@ module gnl_acq_ct
       stream_last_r      <= tag_last_r[next_buf_r];
       stream_final_r     <= tag_final_r[next_buf_r];
       stream_last_pass_r <= tag_last_pass_r[next_buf_r];
-      stream_start_bin_r <= tag_start_bin_r[next_buf_r];
+      stream_pass_r      <= tag_pass_r[next_buf_r];
     end
   end
 
@@ -176,18 +176,21 @@ module gnl_acq_ct
   end
 
   // Stream pipeline, read then format
-  logic              a_valid_r;
-  logic [LANE_W-1:0] a_lane_r;
-  logic [       3:0] a_beat_r;
-  logic              a_buf_r;
-  logic              a_first_r;
-  logic              a_final_r;
-  logic              a_mask_r;
-  logic              a_pass_end_r;
-  logic              b_pass_end_r;
-  logic [   BIN_W:0] lane_bin;
+  logic                     a_valid_r;
+  logic [       LANE_W-1:0] a_lane_r;
+  logic [              3:0] a_beat_r;
+  logic                     a_buf_r;
+  logic                     a_first_r;
+  logic                     a_final_r;
+  logic                     a_mask_r;
+  logic                     a_pass_end_r;
+  logic                     b_pass_end_r;
+  logic [PASS_W+LANE_W-1:0] job_lane;
 
-  assign lane_bin = {1'b0, stream_start_bin_r} + (BIN_W + 1)'(stream_lane);
+  // Mask a last-pass lane by its place in the job (pass x NUM_LANES + lane, a concatenation
+  // as NUM_LANES is a power of two), not by its bin. Only lanes past the job's first
+  // 2 CODE_CHIPS bins repeat one, and any window may wrap at bin 0.
+  assign job_lane = {stream_pass_r, stream_lane};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -209,7 +212,7 @@ module gnl_acq_ct
     a_buf_r        <= stream_buf_r;
     a_first_r      <= stream_first_r;
     a_final_r      <= stream_final_r;
-    a_mask_r       <= stream_last_pass_r && (32'(lane_bin) >= MS_SAMPLES);
+    a_mask_r       <= stream_last_pass_r && (32'(job_lane) >= MS_SAMPLES);
     a_pass_end_r   <= stream_end && stream_last_r;
 
     o_ct_lane      <= a_lane_r;
