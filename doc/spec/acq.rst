@@ -67,6 +67,8 @@ fields used are:
      - Centre frequency of the job, in cycles per sample x 2^32 (signed).
    * - last_pass
      - Enables the lane mask of the job's last pass.
+   * - pass
+     - Number p of the pass in its job, from 0, which places the lane mask.
    * - resume
      - The descriptor continues a pass begun by an earlier one, so its first
        millisecond does not raise ``o_ct_first_ms``.
@@ -79,9 +81,9 @@ A search pass longer than the snapshot reaches us as several descriptors
 ordinary pass with its own slot, replica preload and ``o_pass_done``. The two
 flags only change the first and last millisecond marks on the stream, so
 gnl_dfft keeps adding into the same NC cells across the segments. A
-descriptor with both flags clear is a whole pass. The pass number is not used
-by gnl_acq. Passes are read ahead, so the snapshot
-reads of the next pass start while the current pass is still in the lanes.
+descriptor with both flags clear is a whole pass. Passes are read ahead, so
+the snapshot reads of the next pass start while the current pass is still in
+the lanes.
 
 Rotation
 --------
@@ -179,10 +181,10 @@ to 63 are zero.
      - The millisecond is the last of its pass (never set when
        more_segments is set).
    * - o_ct_lane_mask
-     - last_pass is set and start_bin + k >= M (without the wrap), so the lane
-       repeats a bin that an earlier pass covered. At C = 1,023 and 128 lanes
-       the last pass starts at 1,920 and lanes 126 and 127 (bins 2,046 and
-       2,047) are masked.
+     - last_pass is set and p x NUM_LANES + k >= M, so the lane repeats a bin
+       of the job's pass 0 (lanes 126 and 127 of pass 15 in a 128-lane search
+       from bin 2,000). The lane's own bin does not enter, so a one-pass job
+       from bin 2,000 masks no lane.
 
 A millisecond is streamed once its last partial has been fully drained, and
 streams follow each other without a gap. ``o_pass_done`` is high for one cycle,

@@ -151,7 +151,11 @@ Evaluation
 ----------
 
 For a search pass a lane is masked when ``i_ev_mask`` is set or when
-p x NUM_LANES + lane >= bin_count. For every unmasked lane we
+p x NUM_LANES + lane >= bin_count. gnl_acq sets ``i_ev_mask`` on the last
+pass where p x NUM_LANES + lane >= 2 CODE_CHIPS, for the lanes that repeat
+bins of pass 0. Both rules take the lane's place in the job, never its code
+bin, so a window that wraps at bin 0 is evaluated whole. For every unmasked
+lane we
 
 - add the number of its 64 cells above R to ``crossings``,
 - set ``saturated`` if any of its words has ``i_ev_sat``,
