@@ -505,24 +505,27 @@ Verification
        hashed noise and a tone. Ten jobs: a verified peak across the bin wrap
        with hand-off, a re-dwell, verification with captures and a drifted
        hand-off bin, capture jobs, a capture abort, a parity abort, the search
-       threshold, weak signals and a masked last pass, and a large negative
-       drift. Every record field except cycles, every hand-off and every pass
-       issued are compared with ``det_model.py``.
+       threshold, weak signals, a last pass across the wrap with the signal on
+       its wrapped lanes, and a large negative drift. Every record field
+       except cycles, every hand-off and every pass issued are compared with
+       ``det_model.py``.
    * - det_model_nc1
      - The same bench with the stand-in holding two passes, as gnl_acq does,
-       so the FFT sets the pace as it does at 128 lanes. Five jobs: NC = 1
+       so the FFT sets the pace as it does at 128 lanes. Six jobs: NC = 1
        across the bin wrap with three 1 ms tests and a hand-off, two weak
        peaks of five 1 ms tests each (ten tests, recorded as 7), NC = 1 with
-       a masked last pass and a re-dwell, NC = 2 with the search threshold,
-       and NC = 64 in segments of 20, 20, 20 and 4 ms with a capture for the
-       verification. Compared with ``det_model.py`` like det_model_jobs.
+       the last pass across the wrap and a re-dwell, NC = 2 with the search
+       threshold, NC = 64 in segments of 20, 20, 20 and 4 ms with a capture
+       for the verification, and a full search from bin 2,016 whose last pass
+       masks lanes 6 and 7. Compared with ``det_model.py`` like
+       det_model_jobs.
    * - det_model_segments
      - The same bench with two passes held. Three segmented searches: NC = 24
        over three passes across the bin wrap with the signal in the last pass,
        verified and handed off. NC = 40 with a fast drift, so the two peaks'
-       own capture SCs set their test windows, and a re-dwell. NC = 21 with a
-       masked last pass and the search threshold. Every segment's flags are
-       compared too.
+       own capture SCs set their test windows, and a re-dwell. NC = 21 with
+       the last pass across the wrap and the search threshold. Every
+       segment's flags are compared too.
    * - det_model_abort
      - The same bench with two passes held. Captures cut off in mid-job,
        each followed by a plain search that would evaluate whatever the

@@ -125,9 +125,9 @@ def accumulate(partial_fn, lanes, bins, start, nc, snap_base, cells=None):
     return cells
 
 
-def finish_pass(cells, lanes, bins, start, last_pass, alpha):
-    # lanes past the last code bin of the search's last pass repeat earlier bins
-    masks = [bool(last_pass) and start + lane >= bins for lane in range(lanes)]
+def finish_pass(cells, lanes, bins, number, last_pass, alpha):
+    # lanes of the last pass past the job's own bins repeat bins of pass 0
+    masks = [bool(last_pass) and number * lanes + lane >= bins for lane in range(lanes)]
     cell_sum = int(sum(int(cells[l].sum()) for l in range(lanes) if not masks[l]))
     used = sum(1 for m in masks if not m)
     floor, thresh = floor_and_threshold(cell_sum, used, alpha)
@@ -138,7 +138,7 @@ def finish_pass(cells, lanes, bins, start, last_pass, alpha):
 def run_pass(partial_fn, lanes, bins, start, nc, snap_base, last_pass, alpha):
     """Accumulate and evaluate one pass that fits the snapshot."""
     cells = accumulate(partial_fn, lanes, bins, start, nc, snap_base)
-    return finish_pass(cells, lanes, bins, start, last_pass, alpha)
+    return finish_pass(cells, lanes, bins, 0, last_pass, alpha)
 
 
 def segments(nc):
@@ -275,7 +275,7 @@ class DetModel:
                         pass_sc = self.cap_sc
                     self.pass_log.append((start, seg_nc, 0, int(seg > 0), int(seg + 1 < len(seg_lengths))))
                     cells = accumulate(partial, lanes, bins, start, seg_nc, self.captures * SNAP_MS, cells)
-                res = finish_pass(cells, lanes, bins, start, p == passes - 1, job["alpha"])
+                res = finish_pass(cells, lanes, bins, p, p == passes - 1, job["alpha"])
                 saturated |= res.sat_words
                 for lane in range(lanes):
                     masked = res.masks[lane] or p * lanes + lane >= job["bin_count"]

@@ -42,7 +42,7 @@ JOBS = [
     job(index=6, tag=0x107, search_thresh_en=1, alpha=60000, sig_amp=0, seed=9),
     # weak signal, verify two peaks, four listed
     job(index=7, tag=0x108, sig_amp=9, seed=11, new_capture=1, sig_bin=20, sig_k=30, verify_peaks=2),
-    # last pass runs past the last bin, so its top lanes are masked while the signal sits there
+    # the last pass crosses bin 2,045 and the signal sits on its wrapped lanes
     job(index=6, tag=0x10a, start_bin=2016, bin_count=32, sig_bin=0, sig_amp=40, seed=17),
     # large negative drift that wraps the bin
     job(index=0, tag=0x109, nc_ms=8, v_ms=5, centre_rate=-150000000, seed=13, sig_bin=2040, sig_k=2,
@@ -57,7 +57,7 @@ JOBS_NC1 = [
     # weak signal at NC = 1, five 1 ms tests per peak, two peaks tried
     job(index=1, tag=0x202, nc_ms=1, v_ms=1, a_tests=5, b_needed=4, start_bin=100, bin_count=64, sig_bin=140,
         sig_amp=12, sig_k=40, seed=23),
-    # NC = 1 with the last pass masked past bin 2,045, then a re-dwell
+    # NC = 1 with the last pass across bin 2,045, then a re-dwell
     job(index=2, tag=0x203, nc_ms=1, v_ms=1, start_bin=2016, bin_count=32, sig_bin=0, sig_amp=0, attempts=2,
         seed=25),
     # NC = 2 with the search threshold
@@ -66,6 +66,9 @@ JOBS_NC1 = [
     # NC = 64, so every peak's verification takes its own capture
     job(index=4, tag=0x205, nc_ms=64, v_ms=1, start_bin=7, bin_count=16, sig_bin=12, sig_amp=20, sig_k=0,
         seed=29),
+    # full search from bin 2,016, whose last pass masks lanes 6 and 7 (bins 2,016 and 2,017 again)
+    job(index=5, tag=0x206, nc_ms=1, v_ms=1, start_bin=2016, bin_count=2046, sig_bin=2017, sig_amp=60,
+        sig_k=12, seed=31),
 ]
 
 # Search passes longer than the snapshot, split into segments on captures of their own
@@ -76,7 +79,7 @@ JOBS_SEG = [
     # NC = 40 with a fast drift, so each peak's own capture sets its test windows, then a re-dwell
     job(index=1, tag=0x302, nc_ms=40, start_bin=100, bin_count=20, sig_bin=117, sig_k=2, sig_amp=20,
         centre_rate=-150000000, attempts=2, seed=33),
-    # NC = 21 with the last pass masked past bin 2,045 and the search threshold
+    # NC = 21 with the last pass across bin 2,045 and the search threshold
     job(index=2, tag=0x303, nc_ms=21, start_bin=2032, bin_count=16, sig_bin=2042, sig_k=40, sig_amp=20,
         centre_rate=3000000, search_thresh_en=1, alpha=2 * 4096, seed=35),
 ]

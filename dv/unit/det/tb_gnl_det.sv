@@ -266,7 +266,7 @@ module tb_gnl_det;
               ct_lane      <= LANE_W'(lane);
               ct_first_ms  <= ms == 0 && !p.resume;
               ct_last_ms   <= ms == int'(p.nc_ms) - 1 && !p.more_segments;
-              ct_lane_mask <= p.last_pass && int'(p.start_bin) + lane >= CODE_BINS;
+              ct_lane_mask <= p.last_pass && int'(p.pass) * NUM_LANES + lane >= CODE_BINS;
               for (int j = 0; j < FFT_PAR; j++) begin
                 int n;
                 int re;
