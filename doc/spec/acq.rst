@@ -274,3 +274,12 @@ and all four points) with a NumPy model written from this page.
      - A core reset 50 beats into the second millisecond of a 3 ms pass, a
        snapshot write and a pass offer in the cycle the reset ends, and the
        next pass checked against the model.
+   * - acq_l8_wrap
+     - 8 lanes, last passes across bin 2,045 whose wrapped lanes stay
+       unmasked (a job from 2,040 over 8 bins and one from 2,036 over 16),
+       and the last passes of full searches from bins 1,000 and 0, which mask
+       lanes 6 and 7.
+   * - acq_l128_wrap
+     - 128 lanes, a one-pass job from bin 2,000 whose lanes 46 to 127 (bins
+       0 to 81) stay unmasked, and pass 15 of a full search from bin 2,000,
+       which masks lanes 126 and 127.

@@ -580,3 +580,10 @@ Verification
        capture, bit for bit and checked for detection. The signal has no
        Doppler bin, so the test window stays on the true bin although the
        harness does not move the code phase between captures.
+   * - acqh_l8_wrap
+     - A search from bin 2,036 over 16 bins with the signal on bin 2, which
+       only the wrapped lanes of the last pass hold, bit for bit and checked
+       for detection.
+   * - acqh_l128_wrap
+     - A one-pass search from bin 2,000 over 100 bins at 128 lanes with the
+       signal on bin 45, checked for detection.

@@ -47,7 +47,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--chips", type=int, default=1023)
-    parser.add_argument("--case", choices=["basic", "wide", "parity", "short", "segments", "reset"], required=True)
+    parser.add_argument("--case", choices=["basic", "wide", "parity", "short", "segments", "reset", "wrap"],
+                        required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -89,6 +90,17 @@ def main():
         cut_after = 16 * args.lanes + 50
         passes = [(2040, 2, 3, rate, 0, 0, 0), (1000, 3, 5, rate_of(0.02), 0, 0, 0, 0, 0, 1, 0),
                   (2040, 2, 0, rate, 1, 0, 0, 0, 0, 0, 1, 255), (1000, 1, 7, rate, 0, 0, 0)]
+    elif args.case == "wrap" and args.lanes == 128:
+        # Last passes that cross bin 2045: a job from bin 2000 over 100 bins, whose lanes 46 to 127
+        # hold bins 0 to 81, and the last pass of a full search from bin 2000, whose lanes 126 and
+        # 127 repeat bins 2000 and 2001
+        passes = [(2000, 1, 0, rate, 1, 0, 0, 0, 0, 0, 0, 0), (1874, 1, 3, rate, 1, 0, 0, 0, 0, 0, 0, 15)]
+    elif args.case == "wrap":
+        # Last passes that cross bin 2045: a job from bin 2040 over 8 bins, one from bin 2036 over
+        # 16, and full searches from bins 1000 and 0, whose lanes 6 and 7 repeat pass 0's first bins
+        passes = [(2040, 1, 2, rate, 1, 0, 0, 0, 0, 0, 0, 0), (2036, 1, 12, rate, 0, 0, 0, 0, 0, 0, 0, 0),
+                  (2044, 2, 4, rate, 1, 0, 0, 0, 0, 0, 0, 1), (994, 1, 8, rate, 1, 0, 0, 0, 0, 0, 0, 255),
+                  (2040, 1, 10, rate, 1, 0, 0, 0, 0, 0, 0, 255)]
     elif args.case == "parity":
         passes = [(2040, 1, 2, rate, 0, 0, 0), (8, 2, 6, rate, 0, 1, 1),
                   (2040, 2, 9, rate, 0, 1, 0)]

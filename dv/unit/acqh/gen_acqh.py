@@ -49,7 +49,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--case", required=True,
-                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity", "nc1", "nc24"])
+                        choices=["full", "exact", "midbin", "edge", "bitflip", "parity", "nc1", "nc24", "wrap"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--prn", type=int, default=7)
     args = parser.parse_args()
@@ -73,6 +73,9 @@ def main():
         parity = 2 * BINS + 77
     if args.case == "exact":
         true_bin = 2040
+    # the last pass crosses bin 2,045 and the signal sits on one of its wrapped lanes
+    if args.case == "wrap":
+        true_bin = 45 if lanes == 128 else 2
     # no Doppler bin, so the verification window stays on the true bin across the captures
     if args.case == "nc24":
         k_true = 0
@@ -89,6 +92,8 @@ def main():
     # two passes of two segments each, every segment on its own capture
     if args.case == "nc24":
         start, count, nc_ms = (true_bin - 12) % BINS, 2 * lanes, 24
+    if args.case == "wrap":
+        start, count = (2000, 100) if lanes == 128 else (2036, 16)
     job = dict(index=1, kind=0, tag=0x200 + args.prn, centre_rate=0, start_bin=start, bin_count=count,
                nc_ms=nc_ms, a_tests=3, b_needed=2, v_ms=v_ms, verify_peaks=2, alpha=int(2.5 * 4096),
                search_thresh_en=0, new_capture=0, handoff_en=1, handoff_ch=5, attempts=1, attempt=0,
