@@ -474,6 +474,22 @@ module gnl_tb_top #(
   task automatic reset_all(int unsigned core_hold = 40);
     core_rst_n   = 1'b0;
     sample_rst_n = 1'b0;
+
+    // Assertions start at the second edge of each clock. The reset
+    // synchronizers clear only at the first edge that samples the reset low,
+    // so until then every unit shows its power-up contents, which are random
+    // under +verilator+rand+reset+2.
+    $assertoff;
+    fork
+      begin
+        fork
+          repeat (2) @(posedge core_clk);
+          repeat (2) @(posedge sample_clk);
+        join
+        $asserton;
+      end
+    join_none
+
     repeat (core_hold) @(posedge core_clk);
     repeat (4) @(posedge sample_clk);
     @(posedge sample_clk);
