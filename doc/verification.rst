@@ -208,6 +208,17 @@ top_reset_alone          Sample reset alone in mid-traffic sets SAMPLE_RESTART a
 top_reset_record         A core reset with a record burst cut after three W beats and B responses delayed.
                          The next job's record must arrive whole and the write pointer must move by one
                          (finding L5).
+top_reset_sweep          Built with 12 L1 and 4 L5 channels and started from random power-up state. The
+                         simulator fills every word of the loop engine's state RAM with one value, and the
+                         line's seed gives a value with bit sync and seed pending set in ``sync``. Right
+                         after the shadow sweep the host starts channels 15, 11 and 10 on 50 dB-Hz signals
+                         with lock threshold 0, then sends NCO commits to the other 13 channels, 14 first
+                         and the rest in random order, each a few tens of cycles after the last, so many
+                         of them reach the loop engine before its own sweep. 12,000 cycles later every
+                         committed channel's status must read as after a reinit from cleared state (zero
+                         except the committed carrier rate), and the started channels' dumps, updates and
+                         correlation records must equal the chained models of a clean start.
+top_reset_sweep_l1only   The same on the L1-only build with 12 channels, starting channels 11, 10 and 9.
 top_reset_stall_sample   Five bursts of two or three sample resets a few core cycles apart, at seeded times
                          under traffic (captures and a search queued, channel 0 tracking), and one more
                          burst while the final search reads the snapshot. The core clock stops from up to
@@ -1822,8 +1833,11 @@ Open cases
 ----------
 
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
-each with its reason there and a line in the README's known issues. Only
-``track_dll_pullin`` is listed (the loop design, the model agrees).
+each with its reason there and a line in the README's known issues.
+``track_dll_pullin`` is listed (the loop design, the model agrees), and so are
+``top_reset_sweep`` and ``top_reset_sweep_l1only``, because a channel whose
+first reinit after a core reset comes from the host keeps bit sync and
+confirmation from the state RAM.
 
 The reset tests check what the interface specification states for a reset
 of one domain, including a sample reset that meets a core reset's FIFO
