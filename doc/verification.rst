@@ -1833,11 +1833,9 @@ Open cases
 ----------
 
 The tests listed in ``dv/known_failures.txt`` fail and stay in the suite,
-each with its reason there and a line in the README's known issues.
-``track_dll_pullin`` is listed (the loop design, the model agrees), and so are
-``top_reset_sweep`` and ``top_reset_sweep_l1only``, because a channel whose
-first reinit after a core reset comes from the host keeps bit sync and
-confirmation from the state RAM.
+each with its reason there and a line in the README's known issues:
+``track_dll_pullin`` (the loop design, the model agrees) and
+``track_e1_30dbhz`` (one carrier slip in 12 runs).
 
 The reset tests check what the interface specification states for a reset
 of one domain, including a sample reset that meets a core reset's FIFO

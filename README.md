@@ -212,7 +212,6 @@ found by a probe or by reasoning.
 | False verification | At the reset threshold of 2.5 a noise-only peak passes two of three tests with a probability of 1.21e-3 (1.20e-3 measured, `stats_acq_false_verify`), about 2.4e-3 for an absent PRN with two peaks tried. Such a hand-off cannot lock, so the confirmation window turns it into a false alarm after up to 2 s. |
 | Second simulator | `make test-sim2` ran only in part on release 1.2: 27 tests of `dv/top`, `dv/top/long` and `dv/unit/loop` passed, among them both seeding tests and five of the eight full-size tests, before it was stopped for CI time (the tree before the missed-dump step of the loop engine). The nine top-level tests that `make test` now runs on the second simulator passed there on the final tree. On release 1.0 every testbench outside the trials passed there (165 tests). Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. |
 | CI on two cores | `.ci/run` from a fresh clone pinned to two cores of the 8-core machine (other work on the other six) passed in 116 minutes (6,968 s), only about four minutes within the two-hour limit and 26 over the 90-minute budget, on the tree before `top_e1_move_split` counted coverage again (about 2.5 minutes more), so a two-core CI machine that runs a little slower would miss the limit. Three rounds of cuts, the last with the second simulator for the tests without counters, took the tests and builds from 14,352 to 10,620 CPU s on this machine. Running more of the counted top-level tests on the second simulator, with coverage taken from the others, is the largest cut left. |
-| Loop state through a core reset | A host command that reaches the loop engine before its reset sweep has passed the channel keeps bit sync and confirmation from before the reset, so the channel reads bit sync after an NCO commit and a started channel reports lock and C/N0 at the wrong dumps (`top_reset_sweep`, `top_reset_sweep_l1only`). |
 | E1 tracking at 30 dB-Hz | One of the 12 runs of `track_e1_30dbhz` slips the carrier (the E1-B run at -274 Hz), in its third run as in its second. Its code error meets the target (0.0179 chip, 0.87 times the BOC(1,1) textbook). At 30 dB-Hz an E1 prompt loses 1.5 to 1.8 dB against the replica on the 4.092 Msps stream, and a channel with little code Doppler stays for seconds at a sample grid phase that loses up to 0.8 dB more, plus the requantizer's loss, so the PLL runs at its threshold. The bit-exact loop model carries only the average loss and slips in 1 of 480 runs (`loop_e1_slip_30`), so it under-predicts the RTL. The two configurations tried are in `doc/results_tracking.rst`. |
 | E1 lost lock | E1 has no pull-in and no acquisition. An E1 channel that loses lock holds its DLL on weak blocks and follows only the carrier aid, so its code drifts (0.57 chip after 10 s in one model run), and the host must restart it. |
 | E1 false moves and side peaks | At the recommended ±64/256 the move counter's mean false-move interval at 30 dB-Hz is about 43 minutes of lock per channel (loop specification), a computed figure. The escape and counter tests run at ±26/256 with the reset loop; the ±64/256 side-peak figures are computed only. The move tests at the top level use a move limit of 1. |
