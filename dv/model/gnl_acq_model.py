@@ -135,8 +135,9 @@ def pass_partials(levels, chips, start_bin, nc_ms, snap_ms, centre_rate, lanes, 
     return out_i, out_q
 
 
-def lane_masked(start_bin, k, last_pass, code_chips):
-    return bool(last_pass) and start_bin + k >= 2 * code_chips
+def lane_masked(pass_number, k, last_pass, lanes, code_chips):
+    """Lane k of the job's last pass repeats a bin of its first pass."""
+    return bool(last_pass) and pass_number * lanes + k >= 2 * code_chips
 
 
 # Doppler FFT
@@ -305,13 +306,14 @@ class SearchModel:
         self.capture_sc = capture_sc
         self.passes = []
 
-    def run_pass(self, start_bin, nc_ms, snap_ms, last_pass):
+    def run_pass(self, start_bin, nc_ms, snap_ms, last_pass, pass_number=0):
         self.passes.append(dict(start_bin=start_bin, nc_ms=nc_ms, snap_ms=snap_ms,
                                 centre_rate=self.job["centre_rate"], last_pass=int(last_pass)))
         part_i, part_q = pass_partials(self.levels, self.chips, start_bin, nc_ms, snap_ms, self.job["centre_rate"],
                                        self.lanes, self.code_chips)
         cells = pass_cells(part_i, part_q)
-        acq_mask = np.array([lane_masked(start_bin, k, last_pass, self.code_chips) for k in range(self.lanes)])
+        acq_mask = np.array([lane_masked(pass_number, k, last_pass, self.lanes, self.code_chips)
+                             for k in range(self.lanes)])
         floor, threshold = floor_and_threshold(cells, ~acq_mask, self.job["alpha"])
         return cells, acq_mask, floor, threshold
 
@@ -324,7 +326,7 @@ class SearchModel:
         count = -(-job["bin_count"] // lanes)
         for p in range(count):
             start = (job["start_bin"] + p * lanes) % self.bins
-            cells, acq_mask, floor, threshold = self.run_pass(start, job["nc_ms"], 0, p == count - 1)
+            cells, acq_mask, floor, threshold = self.run_pass(start, job["nc_ms"], 0, p == count - 1, p)
             for lane in range(lanes):
                 if acq_mask[lane] or p * lanes + lane >= job["bin_count"]:
                     continue

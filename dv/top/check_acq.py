@@ -92,7 +92,7 @@ class Pass:
         lanes = config["lanes"]
         ms, rest = divmod(index, lanes * BEATS_PER_LANE)
         lane, cycle = divmod(rest, BEATS_PER_LANE)
-        mask = acq.lane_masked(self.start_bin, lane, self.last, config["code_chips"])
+        mask = acq.lane_masked(self.number, lane, self.last, lanes, config["code_chips"])
         points = []
         for j in range(4 * cycle, 4 * cycle + 4):
             if j < acq.PARTIALS:
