@@ -77,6 +77,7 @@ def signed32(value):
 class Pass:
     def __init__(self, fields, levels, chips, config):
         self.start_bin, self.nc_ms, self.snap_ms, rate, self.last, self.number, self.cycle = fields
+        self.load = config.get("loads", 0)
         self.levels = levels
         self.capture_sc = config.get("last_capture_sc")
         self.rate = signed32(rate)
@@ -110,6 +111,22 @@ def float_peak(levels, chips, config, snap_ms, nc_ms):
     power = (np.abs(np.fft.fft(z, axis=2)) ** 2).sum(axis=0)
     b, k = np.unravel_index(np.argmax(power), power.shape)
     return int(b), int(k - 64 if k >= 32 else k)
+
+
+def wrap_corner(index, job, want, lanes):
+    """Say if a wrapped-window case missed its corner on the model's own result."""
+    count = -(-job["bin_count"] // lanes)
+    last = (count - 1) * lanes
+    last_start = (job["start_bin"] + last) % 2046
+    wrapped = [(last_start + k) % 2046 for k in range(lanes) if last_start + k >= 2046 and last + k < job["bin_count"]]
+    if not wrapped:
+        return [f"search {index} window's last pass evaluates no wrapped bin"]
+    if index == 0 and (want["status"] != "VERIFIED" or want["peaks"][0]["bin"] not in wrapped):
+        return [f"the model's search {index} ends {want['status']} with its best peak at bin "
+                f"{want['peaks'][0]['bin']}, not verified on a wrapped bin {wrapped[0]} to {wrapped[-1]}"]
+    if index == 1 and want["status"] != "NOT_FOUND":
+        return [f"the model's search {index} ends {want['status']}, so its window is not free of the signal"]
+    return []
 
 
 def main():
@@ -155,6 +172,7 @@ def main():
             load.append((int(word[1]), int(word[2])))
         elif tag == "load_done":
             loads.append(load)
+            config["loads"] = len(loads)
             addrs = [a for a, _ in load]
             seen = np.array([c for _, c in load], dtype=np.int64)
             if addrs != list(range(config["code_chips"])):
@@ -276,47 +294,61 @@ def main():
     if config["kind"] == "captimeout":
         searches = [r for r in records[1:] if r["status_name"] in ("VERIFIED", "NOT_FOUND")]
     issued = done + queue
-    if len(searches) == 1 and issued and issued[0].levels is not None and chips is not None:
-        first = issued[0]
-        search = acq.SearchModel(job, lanes, config["code_chips"], first.levels, want_chips, first.capture_sc)
-        want = search.run()
-        seen = searches[0]
-        want_passes = [(p["start_bin"], p["nc_ms"], p["snap_ms"], p["centre_rate"], p["last_pass"])
-                       for p in search.passes]
-        seen_passes = [(p.start_bin, p.nc_ms, p.snap_ms, p.rate, p.last) for p in issued]
-        if seen_passes != want_passes:
-            k = next((k for k, (a, b) in enumerate(zip(seen_passes, want_passes)) if a != b),
-                     min(len(seen_passes), len(want_passes)))
-            problems.append(f"{len(seen_passes)} passes issued, the model issues {len(want_passes)}, first "
-                            f"difference at pass {k}: seen {seen_passes[k:k + 1]}, expected {want_passes[k:k + 1]}")
-        for name in ("crossings", "saturated", "tests_run", "tests_passed", "peaks_verified", "floor", "threshold"):
-            if seen[name] != want[name]:
-                problems.append(f"search result {name} {seen[name]}, expected {want[name]}")
-        # A verified peak handed off waits for a lock that cannot come once the samples stop
-        want_status = want["status"]
-        if job.get("handoff_en") and want_status == "VERIFIED":
-            want_status = "ABORT_TIMEOUT" if config["kind"] == "timeout" else "ACQUIRED"
-        # A hand-off result still waiting for its confirmation is seen before its record status is known
-        if config["kind"] in ("handoff", "timeout") and seen["status_name"] == "VERIFIED":
-            want_status = "VERIFIED"
-        if seen["status_name"] != want_status:
-            problems.append(f"search result {seen['status_name']}, expected {want_status}")
-        if config["kind"] == "order" and not config.get("expect") and \
-                [(p["bin"], p["value"]) for p in want["slots"]] == \
-                [(p["bin"], p["value"]) for p in want["peaks"]]:
-            problems.append("the model's peak slots are already strongest first, so the order is not exercised")
-        for k in range(4):
-            a = seen["peaks"][k]
-            b = want["peaks"][k]
-            if (a["bin"], a["dopp"], a["value"]) != (b["bin"], b["dopp"], b["value"]):
-                problems.append(f"peak slot {k}: seen {a}, expected bin {b['bin']} Doppler {b['dopp']} value "
-                                f"{b['value']}")
-        want_handoff = int(bool(job.get("handoff_en")) and want["status"] == "VERIFIED")
-        if seen["capture_sc"] != first.capture_sc or seen["attempt"] != 1 or seen["handoff"] != want_handoff:
-            problems.append(f"search result capture_sc {seen['capture_sc']} attempt {seen['attempt']} handoff "
-                            f"{seen['handoff']}, expected {first.capture_sc}, 1 and {want_handoff}")
+    jobs_searched = config.get("searches", [job])
+    if len(searches) == len(jobs_searched) and issued and issued[0].levels is not None and chips is not None:
+        # Each search job loads its code before its passes
+        groups = [issued]
+        if len(jobs_searched) > 1:
+            groups = [[p for p in issued if p.load == n] for n in sorted({p.load for p in issued})]
+            if len(groups) != len(jobs_searched):
+                problems.append(f"passes follow {len(groups)} code loads for {len(jobs_searched)} search jobs")
+        for index, (seen, search_job, group) in enumerate(zip(searches, jobs_searched, groups)):
+            first = group[0]
+            label = "search result" if len(jobs_searched) == 1 else f"search {index} result"
+            search = acq.SearchModel(search_job, lanes, config["code_chips"], first.levels, want_chips,
+                                     first.capture_sc)
+            want = search.run()
+            want_passes = [(p["start_bin"], p["nc_ms"], p["snap_ms"], p["centre_rate"], p["last_pass"])
+                           for p in search.passes]
+            seen_passes = [(p.start_bin, p.nc_ms, p.snap_ms, p.rate, p.last) for p in group]
+            if seen_passes != want_passes:
+                k = next((k for k, (a, b) in enumerate(zip(seen_passes, want_passes)) if a != b),
+                         min(len(seen_passes), len(want_passes)))
+                problems.append(f"{len(seen_passes)} passes issued, the model issues {len(want_passes)}, first "
+                                f"difference at pass {k}: seen {seen_passes[k:k + 1]}, expected "
+                                f"{want_passes[k:k + 1]}")
+            for name in ("crossings", "saturated", "tests_run", "tests_passed", "peaks_verified", "floor",
+                         "threshold"):
+                if seen[name] != want[name]:
+                    problems.append(f"{label} {name} {seen[name]}, expected {want[name]}")
+            # A verified peak handed off waits for a lock that cannot come once the samples stop
+            want_status = want["status"]
+            if search_job.get("handoff_en") and want_status == "VERIFIED":
+                want_status = "ABORT_TIMEOUT" if config["kind"] == "timeout" else "ACQUIRED"
+            # A hand-off result still waiting for its confirmation is seen before its record status is known
+            if config["kind"] in ("handoff", "timeout") and seen["status_name"] == "VERIFIED":
+                want_status = "VERIFIED"
+            if seen["status_name"] != want_status:
+                problems.append(f"{label} {seen['status_name']}, expected {want_status}")
+            if config["kind"] == "order" and not config.get("expect") and \
+                    [(p["bin"], p["value"]) for p in want["slots"]] == \
+                    [(p["bin"], p["value"]) for p in want["peaks"]]:
+                problems.append("the model's peak slots are already strongest first, so the order is not exercised")
+            if config["kind"] in ("wrap", "wrap_wide"):
+                problems += wrap_corner(index, search_job, want, lanes)
+            for k in range(4):
+                a = seen["peaks"][k]
+                b = want["peaks"][k]
+                if (a["bin"], a["dopp"], a["value"]) != (b["bin"], b["dopp"], b["value"]):
+                    problems.append(f"{label} peak slot {k}: seen {a}, expected bin {b['bin']} Doppler "
+                                    f"{b['dopp']} value {b['value']}")
+            want_handoff = int(bool(search_job.get("handoff_en")) and want["status"] == "VERIFIED")
+            if seen["capture_sc"] != first.capture_sc or seen["attempt"] != 1 or seen["handoff"] != want_handoff:
+                problems.append(f"{label} capture_sc {seen['capture_sc']} attempt {seen['attempt']} handoff "
+                                f"{seen['handoff']}, expected {first.capture_sc}, 1 and {want_handoff}")
     elif "search" in kinds and searches:
-        problems.append("the search could not be modelled (no snapshot or code before its passes)")
+        problems.append(f"{len(searches)} search results for {len(jobs_searched)} search jobs, or the search could "
+                        f"not be modelled (no snapshot or code before its passes)")
 
     # Ring records against the results handed to the record master
     logged = []

@@ -57,6 +57,8 @@ CASES = {
     "captimeout": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "handoff": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "handoff_e1": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "wrap": dict(cn0=50.0, doppler=1250.0, code=4.5, bits=None, centre=0.0),
+    "wrap_wide": dict(cn0=48.0, doppler=1250.0, code=25.0, bits=None, centre=1250.0),
 }
 
 # The E1 hand-off test: the hand-off channel's shadow holds E1-C, a second
@@ -64,6 +66,18 @@ CASES = {
 E1_HANDOFF_CH = 0
 E1_CH = 1
 E1_MEM_BASE = 128
+
+# Windows whose last pass crosses bin 2,045, as start_bin and bin_count. In
+# "wrap" the first window takes two passes and the second starts at 2,044, so
+# its lanes 2 and up hold bins 0 to 5 and the signal near bin 3. The second
+# window is one pass from 2,040 that holds bins 0 and 1 in its last two lanes,
+# clear of the signal. "wrap_wide" is one 128-lane pass from bin 2,000 over
+# 100 bins with the signal at bin 45.
+def wrap_windows(kind, lanes):
+    if kind == "wrap":
+        return [(2046 - lanes - 2, 2 * lanes), (2046 - lanes + 2, lanes)]
+    return [(2000, 100)]
+
 
 # Hand-off channel of the full-range search and how long it is traced tracking
 HANDOFF_CH = 5
@@ -263,9 +277,11 @@ def main():
     write("JOB_CODE_CTRL", code["stages_a"] | (code["stages_b"] << 4))
     write("JOB_CENTRE_RATE", rate_word(case["centre"]))
     write("JOB_BINS", 0 | (2046 << 16))
-    nc, a_tests, b_needed, v_ms, peaks = args.nc, 3, 2, 1, 2
+    nc, a_tests, b_needed, v_ms, peaks, alpha = args.nc, 3, 2, 1, 2, ALPHA
+    if args.kind == "wrap_wide":
+        nc, v_ms, alpha = 4, 3, 0x2800
     write("JOB_DWELL", nc | (a_tests << 8) | (b_needed << 12) | (v_ms << 16) | (peaks << 24))
-    write("JOB_ALPHA", ALPHA)
+    write("JOB_ALPHA", alpha)
 
     capture_ctrl = (1 << 8) | 1
     search_ctrl = 1 << 8
@@ -372,6 +388,18 @@ def main():
         read("CH_STATE_0", 0, 0x7)
         ops.append("SCLK 1")
         expect_records = 2
+    elif args.kind in ("wrap", "wrap_wide"):
+        # One capture, then every window searched on its snapshot
+        submit("capture")
+        windows = wrap_windows(args.kind, args.lanes)
+        for start_bin, bin_count in windows:
+            write("JOB_BINS", start_bin | (bin_count << 16))
+            submit("search")
+        ops.append("SAMPLES samples.txt")
+        passes = sum(-(-bin_count // args.lanes) for _, bin_count in windows)
+        search_cycles = (passes * nc + len(windows) * peaks * a_tests * v_ms * 4) * 2100 + 20000
+        ops.append(f"WAITRECS ACQ {1 + len(windows)} {capture_cycles + search_cycles}")
+        expect_records = 1 + len(windows)
     else:
         submit("capture")
         submit("search")
@@ -390,9 +418,14 @@ def main():
         bin_count = 2 * args.lanes
         start_bin = (int(round(2 * (case["code"] - 2.5))) - args.lanes) % 2046
     search = dict(start_bin=start_bin, bin_count=bin_count, nc_ms=nc, a_tests=a_tests, b_needed=b_needed,
-                  v_ms=v_ms, verify_peaks=peaks, alpha=ALPHA, search_thresh_en=0,
+                  v_ms=v_ms, verify_peaks=peaks, alpha=alpha, search_thresh_en=0,
                   centre_rate=rate_word(case["centre"]), tag=0x100 + args.prn, attempts=1,
                   handoff_en=int(args.kind in ("timeout", "handoff_e1")), handoff_ch=0)
+    searches = [search]
+    if args.kind in ("wrap", "wrap_wide"):
+        searches = [dict(search, start_bin=start_bin, bin_count=bin_count)
+                    for start_bin, bin_count in wrap_windows(args.kind, args.lanes)]
+        search = searches[0]
     if args.kind == "handoff":
         search.update(handoff_en=1, handoff_ch=HANDOFF_CH)
         channel = dict(ch=HANDOFF_CH, band=0, cn0=case["cn0"], doppler=case["doppler"], code_phase=case["code"],
@@ -413,7 +446,7 @@ def main():
     # The checker's hand-off rules hold for this test as for the plain hand-off
     config_kind = "handoff" if args.kind == "handoff_e1" else args.kind
     config = dict(kind=config_kind, prn=args.prn, lanes=args.lanes, code_chips=1023, code=code, jobs=jobs,
-                  signal=case, search=search, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS,
+                  signal=case, search=search, searches=searches, cap_wait_ms=CAP_WAIT_MS, cap_core_ms=CAP_CORE_MS,
                   expect=args.expect)
     pathlib.Path("acq_config.json").write_text(json.dumps(config, indent=1) + "\n")
     pathlib.Path("host.txt").write_text("\n".join(ops) + "\n")
