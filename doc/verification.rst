@@ -332,6 +332,19 @@ top_acq_cap_timeout      Built with CORE_MS_CYCLES = 122,760, so that a core mil
                          clock then runs again. The abandoned capture's late done must come before the
                          search's own capture starts, and the search must end on its own snapshot with the
                          model's result, with no third record.
+top_acq_wrap             Two searches on one capture, each with a last pass that crosses bin 2,045. The
+                         first runs from bin 2,036 over 16 bins, so its second pass holds bins 2,044, 2,045
+                         and 0 to 5, and the signal of top_acq_search moved to bin 3 lies in the wrapped
+                         lanes alone. The second is one noise-only pass from bin 2,040 over 8 bins. Every
+                         wrapped lane must be evaluated and counted in the floor. Both results, every pass
+                         and every corner-turn beat are compared with the model, and the checker fails if
+                         the model's first result is not VERIFIED on a wrapped bin or its second is not
+                         NOT_FOUND.
+top_acq_wrap_wide        At 128 lanes: a capture, then one search pass from bin 2,000 over 100 bins (NC = 4,
+                         two of three 3 ms tests, alpha 2.5) with a 48 dB-Hz signal at bin 45 and the job's
+                         centre rate at its Doppler. Lanes 46 to 99 hold bins 0 to 53 and must be evaluated,
+                         and the floor is the mean of all 128 lanes. Checked against the model like
+                         top_acq_wrap.
 top_track_seed           C/A PRN 3 at 45 dB-Hz and 1,250 Hz with a bit edge on every 20th code epoch, and
                          the same satellite's L5 pilot with NH20, its code 2,345.678 L5 chips ahead of ten
                          times the L1 phase. The L1 channel starts at the true phase on its reset gains. A
@@ -919,6 +932,8 @@ cycle is expensive, and the counters would add to it on every one. What these
 tests check is the shipped size under load, while the lines they run are
 nearly all run by the smaller top-level tests and the unit tests, which keep
 their counters. The report leaves them out like the trials.
+``top_acq_wrap_wide`` runs its 128-lane pass without counters for the same
+reason, and ``top_acq_wrap`` runs wrapped last passes at 8 lanes with them.
 
 We compared coverage databases of runs with their counters on. The six
 full-size tests of the release reached 9 lines and 6 branches that 21 other
@@ -942,7 +957,7 @@ gnl_time (in gnl_time_chan, gnl_time_base, gnl_time_rec, gnl_time_regs,
 gnl_time_flags and gnl_time_sig) were reached only by that test's build with
 four L1 channels. With its database added back the same run gave 96.2%.
 
-These nine lines say ``sim=second`` as well, so ``make test`` runs them on the
+These ten lines say ``sim=second`` as well, so ``make test`` runs them on the
 second simulator, which needs no testbench build. On the loaded 8-core machine
 ``top_full_search`` took 61 CPU seconds there against about 120 (and a
 full-size build of about 110) in Verilator, ``top_track_e1`` about 220 against
