@@ -9,8 +9,9 @@ same plan, and the third the faults that reading the RTL, its results and its
 test runs showed once every unit ran at the top level. The fourth holds the
 faults that a review of release 1.0 found, and the fifth those of release
 1.1. The sixth holds the cases found when the Galileo E1 plan was reviewed in
-the same way before its RTL was written, and the seventh the faults that the
-Galileo E1 top-level tests showed. A row whose test is missing, or whose test still fails, says so.
+the same way before its RTL was written, the seventh the faults that the
+Galileo E1 top-level tests showed, the eighth those of a reading of the E1
+RTL, and the ninth those of a review of release 1.2. A row whose test is missing, or whose test still fails, says so.
 
 First review
 ------------
@@ -851,4 +852,71 @@ specifications, working cases through the logic, gave the rows below.
        holds about 640 lines of logic.
      - low
      - None yet. Listed in the README.
+     - none
+
+Review of release 1.2
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - The loop state RAM is not reset. A full reinit that reached the loop
+       engine during its reset sweep, for a channel the sweep had not served
+       yet, cleared the channel's sweep flag, and with it the clearing of
+       ``sync``, ``conf`` and ``fll``. After power-up, or after a core reset
+       that followed a hand-off or a seed, such a channel read bit sync
+       after an NCO commit, and a started channel ended its 20-dump blocks
+       and reported C/N0 at the wrong dumps, armed a confirmation and ran
+       the pull-in FLL.
+     - high
+     - A second flag per channel, set by the reset and cleared when the
+       channel's first full reinit is dispatched, decides the clearing, and
+       the sweep flag only picks the zero generation and rates (loop
+       specification, Reset). Assertions keep every other task behind it.
+     - ``loop_reset_sweep``, ``loop_reset_sweep_l1only``,
+       ``top_reset_sweep``, ``top_reset_sweep_l1only``
+   * - K2
+     - A 128-lane search from bin 2,000 over 100 bins (one pass, so the
+       last) with a signal on bin 45. The corner turn masked a last-pass lane
+       when its unwrapped bin reached 2 CODE_CHIPS, so lanes 46 to 127 (bins
+       0 to 81) were neither evaluated nor counted in the floor, and the job
+       ended ACQ_NOT_FOUND with peaks between bins 2,005 and 2,036. Every
+       window whose last pass crosses bin 2,045 lost its wrapped bins, and a
+       full search from a bin other than 0 kept its repeated lanes. The
+       acquisition and detection models had the same rule.
+     - high
+     - A last-pass lane is masked when p x NUM_LANES + lane reaches
+       2 CODE_CHIPS, from the pass number that the corner turn now keeps
+       with each buffer (acquisition specification, Output stream). The models
+       follow the same rule.
+     - ``acq_l8_wrap``, ``acq_l128_wrap``, ``acqh_l8_wrap``,
+       ``acqh_l128_wrap``, ``det_model_nc1``, ``top_acq_wrap``,
+       ``top_acq_wrap_wide``
+   * - K3
+     - The two clocks were declared asynchronous with no bound on the paths
+       between them. Synthesis and layout could then make a Gray pointer's
+       bits, a request level or the FIFO word into the core's sample register
+       arbitrarily long, and a layout that passed every check could lose,
+       repeat or corrupt samples with no status bit to show it.
+     - medium
+     - Every path between the clocks is bounded to one core period with
+       clock latency ignored, hold between them is not checked, and the
+       layout sign-off reports the crossing slack of each corner and fails
+       without it (``doc/implementation.rst``, Constraints).
+     - ``make pnr-gnl_fe``, ``make synth``
+   * - K4
+     - ``JOB_BINS`` is not range-checked. A job with ``start_bin`` of 2,046
+       or more reaches the acquisition unreduced, and a ``bin_count`` of 0
+       or above 2,046 gives passes that repeat bins or a last pass that is
+       masked whole, with a floor of 0.
+     - low
+     - None yet. No REFUSE cause covers it, and the README lists it as a
+       known issue.
      - none
