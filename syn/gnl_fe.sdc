@@ -10,9 +10,19 @@ set_clock_uncertainty -setup 50 [get_clocks core_clk]
 set_clock_uncertainty -setup 100 [get_clocks sample_clk]
 set_clock_uncertainty -hold 20 [get_clocks {core_clk sample_clk}]
 
-# The two clocks have no phase relation. Every crossing is a Gray pointer, a
-# synchronizer input or data held under a request, so none is timed.
-set_clock_groups -asynchronous -group {core_clk} -group {sample_clk}
+# The two clocks have no phase relation. Every crossing is a Gray pointer of
+# the sample FIFO, a synchronizer input, or data that a pointer or request
+# announces, and each is safe only while its paths are shorter than one core
+# period. The sample word read into smp_r must settle before the write pointer
+# that announces it, and a pointer must not reach the other side with more skew
+# than that, between its bits or against the request level ahead of it. So every
+# path between the clocks has that bound, with clock latency ignored.
+set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks sample_clk] $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks core_clk] $core_period
+
+# No edge of one clock has a fixed place against the other, so hold is not checked between them
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks sample_clk]
+set_false_path -hold -from [get_clocks sample_clk] -to [get_clocks core_clk]
 
 # Core-domain ports meet registers of the neighbouring unit, 40% of the period each side
 set core_in [get_ports {i_cfg* i_blank*}]

@@ -6,8 +6,19 @@ set sample_period 24438
 create_clock -name core_clk -period $core_period [get_ports i_core_clk]
 create_clock -name sample_clk -period $sample_period [get_ports i_sample_clk]
 
-# The two clocks have no phase relation, every crossing goes through a synchronizer or the FIFO
-set_clock_groups -asynchronous -group {core_clk} -group {sample_clk}
+# The two clocks have no phase relation. Every crossing is a Gray pointer of
+# the sample FIFO, a synchronizer input, or data that a pointer or request
+# announces, and each is safe only while its paths are shorter than one core
+# period. The sample word read into smp_r must settle before the write pointer
+# that announces it, and a pointer must not reach the other side with more skew
+# than that, between its bits or against the request level ahead of it. So every
+# path between the clocks has that bound, with clock latency ignored.
+set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks sample_clk] $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks core_clk] $core_period
+
+# No edge of one clock has a fixed place against the other, so hold is not checked between them
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks sample_clk]
+set_false_path -hold -from [get_clocks sample_clk] -to [get_clocks core_clk]
 
 # Hold launches and captures on one edge, so jitter does not reach it and it keeps a smaller margin
 set_clock_uncertainty -setup 50 [get_clocks core_clk]
