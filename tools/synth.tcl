@@ -61,3 +61,27 @@ write_netlist $opt(out)/$opt(top).v
 report_cell_usage > $opt(out)/cells.txt
 report_estimate -path_count 4 > $opt(out)/estimate.txt
 report_results > $opt(out)/results.txt
+
+# Paths between two clocks, under ideal clocks as report_checks times them.
+# Each pair gets one line in the log, which the make targets print.
+set clocks [all_clocks]
+foreach launch $clocks {
+  foreach capture $clocks {
+    set from [get_name $launch]
+    set to [get_name $capture]
+    if {$from eq $to} {
+      continue
+    }
+    set path_file $opt(out)/crossing_${from}_${to}.txt
+    report_checks -from $launch -to $capture -path_count 1 -format end > $path_file
+    set channel [open $path_file r]
+    set text [read $channel]
+    close $channel
+    if {[regexp {Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $text -> endpoint slack startpoint]} {
+      puts [format "crossing %s to %s: worst slack %.1f ps, ideal clocks, from %s to %s" \
+        $from $to $slack $startpoint $endpoint]
+    } else {
+      puts "crossing $from to $to: no timed path"
+    }
+  }
+}

@@ -31,9 +31,10 @@ SYNTH_WORDS = filelist=$(FILELIST) 'libs=$(ASAP7_SS_LIBS) $(ASAP7_MACRO_LIBS)' \
   'dont_use=$(SYNTH_DONT_USE)' defines=GNL_ASAP7_MACROS blackboxes=gnl_clk_gate threads=$(JOBS)
 SYNTH_RUN = $(GATESYN) tools/synth.tcl $(SYNTH_WORDS)
 
-# The log keeps the tool's summary of cells, area and slack
+# The log keeps the tool's summary of cells, area and slack, and the worst
+# path between each pair of clocks
 define synth_summary
-grep -E 'FLOW-04[0-6]' $(1)/synth.log
+grep -E 'FLOW-04[0-6]|^crossing ' $(1)/synth.log
 endef
 
 # Full size, both shipped builds
@@ -120,7 +121,8 @@ pnr-eqcheck-%:
 	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo "eqcheck exit $$?" > $(PNR_DIR)/$*/eq/exit.txt
 	@$(MAKE) --no-print-directory pnr-summary-$*
 
-# Sign-off figures of one block; any miss, or a figure that is missing, fails
+# Sign-off figures of one block; any miss, or a figure that is missing, fails.
+# A block with two clocks also needs a crossing line at each corner.
 PNR_METRICS = instance__count__stdcell instance__area__stdcell core__area
 
 pnr-summary-%:
@@ -130,9 +132,12 @@ pnr-summary-%:
 	  for m in $(PNR_METRICS); do grep -o "\"finish__design__$$m\": [0-9.]*" $(PNR_DIR)/$*/flow/logs/asap7/$*/base/6_report.json; done; \
 	  cat $(PNR_DIR)/$*/eq/exit.txt; grep -o 'Verdict: [A-Z-]*' $(PNR_DIR)/$*/eq/eq.log; } > $(PNR_DIR)/$*/summary.txt
 	@cat $(PNR_DIR)/$*/summary.txt
-	@awk '/^corner/ { seen++; if ($$4 < 0 || $$6 < 0) bad = 1 } \
+	@awk -v crossings=$(if $(PNR_CLOCKS_$*),2,0) \
+	  '/^corner/ { seen++; if ($$4 < 0 || $$6 < 0) bad = 1 } \
+	  /^crossing/ { crossed++; if ($$4 !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$4 < 0) bad = 1 } \
 	  /^(unrouted nets|router violations|eqcheck exit)/ { seen++; if ($$3 != "0") bad = 1 } \
-	  END { exit bad || seen != 5 }' $(PNR_DIR)/$*/summary.txt || { echo "pnr: $* misses a sign-off target"; exit 1; }
+	  END { exit bad || seen != 5 || crossed != crossings }' $(PNR_DIR)/$*/summary.txt \
+	  || { echo "pnr: $* misses a sign-off target"; exit 1; }
 
 # Full-size units, each synthesized and proved equal to its RTL by eqcheck on
 # its own, because the whole design is too large for one proof
