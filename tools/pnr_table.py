@@ -7,6 +7,7 @@ import sys
 
 PATTERNS = {
     "corner": re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$"),
+    "crossing": re.compile(r"^crossing (\w+) setup (-?[\d.]+) from "),
     "unrouted": re.compile(r"^unrouted nets (\d+)$"),
     "violations": re.compile(r"^router violations (\d+)$"),
     "cells": re.compile(r'^"finish__design__instance__count__stdcell": (\d+)$'),
@@ -17,7 +18,7 @@ PATTERNS = {
 
 
 def read_block(path):
-    figures = {"corner": {}}
+    figures = {"corner": {}, "crossing": {}}
     for line in path.read_text().splitlines():
         for key, pattern in PATTERNS.items():
             match = pattern.match(line.strip())
@@ -25,6 +26,8 @@ def read_block(path):
                 continue
             if key == "corner":
                 figures["corner"][match[1]] = (float(match[2]), float(match[3]))
+            elif key == "crossing":
+                figures["crossing"][match[1]] = float(match[2])
             else:
                 figures[key] = match[1]
     return figures
@@ -34,7 +37,7 @@ def main():
     root = pathlib.Path(sys.argv[1])
     units = sys.argv[2:]
     header = f"{'block':10s} {'cells':>7s} {'core um2':>9s} {'WC setup/hold':>15s} {'BC setup/hold':>15s} " \
-             f"{'unrouted':>8s} {'DRC':>5s}  equivalence"
+             f"{'crossing WC/BC':>15s} {'unrouted':>8s} {'DRC':>5s}  equivalence"
     print(header)
     failed = []
     for unit in units:
@@ -51,10 +54,16 @@ def main():
             failed.append(unit)
             continue
         wc, bc = corners
+        crossings = [f["crossing"].get(c) for c in ("WC", "BC")]
+        if f["crossing"]:
+            crossing = "/".join("none" if c is None else f"{c:.1f}" for c in crossings)
+        else:
+            crossing = "-"
         print(f"{unit:10s} {int(f['cells']):7d} {float(f['core']):9.0f} {wc[0]:7.1f}/{wc[1]:<7.1f} "
-              f"{bc[0]:7.1f}/{bc[1]:<7.1f} {f['unrouted']:>8s} {f['violations']:>5s}  "
+              f"{bc[0]:7.1f}/{bc[1]:<7.1f} {crossing:>15s} {f['unrouted']:>8s} {f['violations']:>5s}  "
               f"{f.get('verdict', 'exit ' + f['eq'])}")
-        if min(wc + bc) < 0 or f["unrouted"] != "0" or f["violations"] != "0" or f["eq"] != "0":
+        bad_crossing = f["crossing"] and (None in crossings or min(crossings) < 0)
+        if min(wc + bc) < 0 or bad_crossing or f["unrouted"] != "0" or f["violations"] != "0" or f["eq"] != "0":
             failed.append(unit)
     if failed:
         print(f"missing a sign-off target: {' '.join(failed)}")
