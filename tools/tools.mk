@@ -171,7 +171,7 @@ define synth_eq_recipe
 	  $(if $(PNR_CLOCKS_$(2)),"control_rule: off") "hints: ['in/st']" "threads: $(JOBS)" "budget_wall_s: 3600" \
 	  > $(1)/eq/job.yaml
 	@cd $(1)/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; echo "eqcheck exit $$?" > $(1)/eq/exit.txt
-	@{ grep -E 'FLOW-040' $(1)/synth.log; cat $(1)/eq/exit.txt; \
+	@{ grep -E 'FLOW-040|^crossing ' $(1)/synth.log; cat $(1)/eq/exit.txt; \
 	  grep -o 'Verdict: [A-Z-]*' $(1)/eq/eq.log; } | tee $(1)/summary.txt
 	@grep -qx 'eqcheck exit 0' $(1)/summary.txt || { echo "synth-eq: $(2) not proved equal"; exit 1; }
 endef
