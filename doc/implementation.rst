@@ -24,7 +24,7 @@ gnl_trk, gnl_time layout               ``make pnr-<unit>``                    67
 gnl_loop layout                        ``make pnr-gnl_loop``                  57715d8
 gnl_trk, gnl_time proofs               ``make synth-eq-<unit>``               67505b6
 gnl_loop proof                         ``make synth-eq-gnl_loop``             dcf7146
-gnl_fe layout and proof                ``make pnr-gnl_fe``,                   5ba5e88
+gnl_fe layout and proof                ``make pnr-gnl_fe``,                   b33149e
                                        ``make synth-eq-gnl_fe``
 Layout of the other six units          ``make pnr-<unit>``                    1ed8f65
 Proofs of the other six units          ``make synth-eq-<unit>``               e7ba8ae
@@ -35,9 +35,10 @@ Acquisition search on gates            ``make gates-acq``                     b6
 
 The RTL of gnl_trk, gnl_loop, gnl_time and gnl_top changed after commit
 5ba5e88, so every figure of these units and of the whole design was measured
-again. The RTL of gnl_fe and every package type that it uses are the same at
-commit 67505b6 as at commit 5ba5e88, where gnl_fe was last laid out and
-proved. The other six units and the package types that they use have not
+again. The RTL of gnl_fe and every package type that it uses have not changed
+since commit 5ba5e88, and gnl_fe was laid out and proved again at commit
+b33149e, under the delay limit on the crossing paths (Clock crossings below).
+The other six units and the package types that they use have not
 changed since release 1.1. At commit dcf7146 the full-size synthesis, the
 whole-build proofs, the gate-level reset check and the proof of gnl_loop were
 run again. gnl_loop was laid out again at commit 57715d8, which changes only
@@ -69,10 +70,100 @@ flops of its synchronizer.
 
 The setup uncertainty is 50 ps on the core clock and 100 ps on the sample
 clock. Hold keeps 20 ps, because it launches and captures on the same edge
-and jitter does not reach it. The two clocks are declared asynchronous. Every
-crossing is a Gray pointer of the sample FIFO, a synchronizer input or AGC
-data held under a request, so no crossing path is timed. This is the only
-timing exception in the design.
+and jitter does not reach it.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+The core and sample clocks have no phase relation, and every path between
+them lies in gnl_fe. It ends at the first flop of a synchronizer, at the AGC
+word register of the sample side, or at the core's sample register ``smp_r``.
+None of these can be timed against an edge of the other clock, but each is
+correct only while its paths are short:
+
+* The FIFO word is read from the storage through the read multiplexer into
+  ``smp_r``, and it must settle there before the write pointer that announces
+  it has come through its three synchronizer flops.
+* A Gray pointer steps at most every third core cycle, so its bits must not
+  reach the other side more than that period apart, or the other side can
+  see a value that the pointer never held.
+* The reset handshake of the library specification relies on every
+  synchronized change resolving at most one edge late, so that a pointer that
+  jumps to zero (three flops) is never used before the request level that
+  announces it (two flops). A long path would add edges to that delay.
+* The AGC word handshake has the same kind of dependence, between the held
+  word and its request, with a margin of several edges.
+
+Every path from one clock to the other, in both directions, is therefore
+bounded to one core period (2,036 ps) with clock latency ignored
+(``set_max_delay -ignore_clock_latency``). Hold is not checked between the two clocks (``set_false_path -hold``),
+because no edge of one has a fixed place against the other. These two
+commands, written the same way in ``gnl_top.sdc`` and ``gnl_fe.sdc``, are the
+only timing exceptions in the design. The timer checks the bound against the
+delay of the data path plus the capturing flop's setup time, without the
+clock uncertainty, which it does not apply to a delay limit.
+
+Synthesis, placement and repair take the bound like any other constraint,
+and the layout sign-off reports the worst slack of the crossing paths at each
+corner on a line of its own. ``make pnr-gnl_fe`` fails when either line is
+missing or negative. The synthesis targets print the worst crossing path in
+each direction, timed with ideal clocks.
+
+The figures below were measured with the constraints of commit 08ec41f on
+the RTL of commit eed44ae.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst crossing slack (ps)
+     - Make target
+   * - gnl_fe layout, slow corner (WC)
+     - 1,733.8
+     - ``make pnr-gnl_fe``
+   * - gnl_fe layout, fast corner (BC)
+     - 1,892.5
+     - ``make pnr-gnl_fe``
+   * - gnl_fe synthesis, ideal clocks
+     - 1,755.2 sample to core, 1,845.7 core to sample
+     - ``make synth-eq-gnl_fe``
+   * - Default build synthesis, ideal clocks
+     - 1,719.1 sample to core, 1,843.0 core to sample
+     - ``make synth-default``
+   * - L1-only build synthesis, ideal clocks
+     - 1,720.1 sample to core, 1,843.3 core to sample
+     - ``make synth-l1only``
+
+The worst crossing path of the routed gnl_fe, at both corners, is the FIFO
+word into the sample register (``u_fifo.mem_r`` through the read multiplexer
+to ``smp_r``), 282 ps of data path at the slow corner. The worst path from
+the core clock is a read pointer bit into its first synchronizer flop
+(160 ps). In both builds the worst path from the core clock is the restart
+level of an AGC word handshake into its first synchronizer flop.
+
+Note that the bound covers the reset handshake's rule only just. Two levels
+changed at one edge are seen at most one edge apart while they arrive less
+than one period of the capturing clock apart, less the flop's setup and hold
+window. A request path of a full core period beside a short pointer path,
+plus the clock skew between the two launching and the two capturing flops,
+which the bound leaves out, would come close to that on the core side. The
+crossing paths as laid out are 282 ps at most, so the real margin is wide.
+
+To see that the flow honours the bound, we laid out gnl_fe twice more outside
+the repository with the sample-to-core limit lowered in a copy of
+``gnl_fe.sdc``. At 250 ps synthesis and repair shortened the FIFO word path,
+and the crossing lines read 20.5 ps (WC) and 137.9 ps (BC). At 120 ps the slow
+corner missed by 89.1 ps on that path, and ``make pnr-gnl_fe`` failed.
+
+The synthesis estimate of gnl_fe on its own misses the clock by 75 ps under
+these constraints (``make synth-eq-gnl_fe``), on paths from the port
+``i_sample_rst_n`` to the first flops of the sample side's synchronizers. Those
+are sample-clock paths, with 19,366 ps of slack in ``report_checks`` after synthesis
+and 19,285 ps at the slow corner after layout. The estimate gives each pin a
+single required time, and these pins also end crossing paths under the delay
+limit, which is the likely cause. With the clock groups used before, the same
+synthesis met the clock by 6 ps. The whole design, whose sample reset reaches
+these flops from its synchronizer, shows no such path.
 
 Timing fixes
 ------------
@@ -166,8 +257,8 @@ its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
 the netlist equal to the unit's RTL. The row of gnl_loop is from commit
 dcf7146 (``make synth-eq-gnl_loop``), the rows of gnl_trk and gnl_time are
 from commit 67505b6 (``make synth-eq-gnl_trk``, ``make synth-eq-gnl_time``),
-the row of gnl_fe is from commit 5ba5e88, and the others are from release
-1.1. Area is in square micrometres and includes the RAM macros. Slack is the
+the row of gnl_fe is from commit b33149e (``make synth-eq-gnl_fe``), and the
+others are from release 1.1. Area is in square micrometres and includes the RAM macros. Slack is the
 synthesis estimate after placement wires, clock tree and port buffers.
 Synthesis trades spare time for area, so a met unit shows little slack.
 
@@ -181,10 +272,10 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - Slack (ps)
      - Equivalence
    * - gnl_fe
-     - 9,144
+     - 8,872
      - 2,024
-     - 1,266
-     - +6
+     - 1,262
+     - -75
      - equal
    * - gnl_imit
      - 16,298
@@ -241,8 +332,12 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - +38
      - equal
 
-Every unit meets the clock on its own. gnl_loop missed it by 16 ps at
-commit 67505b6 (39,636 cells, area 15,930), on the 34-bit add of the
+Every unit but gnl_fe meets the clock on its own by the estimate. The miss
+of gnl_fe is on sample-clock paths from its reset port, which the estimate
+misjudges under the delay limit and which meet the sample clock by over 19 ns
+in ``report_checks`` and after layout (Clock crossings above).
+
+gnl_loop missed the clock by 16 ps at commit 67505b6 (39,636 cells, area 15,930), on the 34-bit add of the
 multiplier's last stage (``u_core.u_mul.hh_r`` to ``hi_r``), which synthesis
 built as a ripple chain of full adders. Commit dcf7146 sums the upper half of
 that word twice, with and without a carry in, and picks one by the carry of
@@ -338,8 +433,9 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
 of gnl_loop was laid out at commit 57715d8 with ``make pnr-gnl_loop`` and
 printed with ``make pnr-table PNR_UNITS=gnl_loop``. The rows of gnl_trk and
 gnl_time were laid out at commit 67505b6 with ``make pnr-gnl_trk`` and
-``make pnr-gnl_time``. The row of gnl_fe is that of commit 5ba5e88, and the
-other six rows are from release 1.1 (see the table of commits above).
+``make pnr-gnl_time``. The row of gnl_fe was laid out at commit b33149e with
+``make pnr-gnl_fe``, and the other six rows are from release 1.1 (see the
+table of commits above).
 
 .. list-table::
    :header-rows: 1
@@ -353,10 +449,10 @@ other six rows are from release 1.1 (see the table of commits above).
      - Equivalence
      - Macros
    * - gnl_fe
-     - 11,219
-     - 3,157
-     - 207 / 46
-     - 721 / 11
+     - 11,001
+     - 3,136
+     - 277 / 46
+     - 752 / 11
      - clean
      - equal
      - none
@@ -555,5 +651,4 @@ design is timed at the slow corner only, by the synthesis estimate.
 
 gnl_imit, gnl_dec, gnl_code, gnl_acq, gnl_dfft and gnl_det were not laid out
 or proved again on the E1 RTL, because their RTL and the package types they
-use are those of release 1.1. gnl_fe was not laid out or proved again after
-commit 5ba5e88 for the same reason.
+use are those of release 1.1.
