@@ -36,6 +36,12 @@ o_irq                 out     1      core    Level interrupt, OR of the sticky s
 o_pps                 out     1      core    Pulse per second
 ====================  ======  =====  ======  ============================================================
 
+``i_time_mark`` is sampled only at the rising edges of ``i_sample_clk``. A
+mark must therefore stay high for at least one sample period plus the setup
+time of the capture flop (about 25 ns in the product), and low for as long
+before the next mark. A shorter pulse can fall between two edges and is never
+recorded, and two marks with a shorter gap between them merge into one.
+
 The AXI4 master has no read channels. Its attributes are fixed: ``awid`` is 0,
 ``awlen`` is 7, ``awsize`` is 3 (8 bytes), ``awburst`` is INCR, ``awcache`` is
 ``0011`` (normal, bufferable, modifiable) and ``awprot`` is 0. Every beat has
@@ -62,11 +68,13 @@ Resets
 ------
 
 Each domain has its own active-low reset, synchronized inside the block and
-used synchronously. No port accepts a transfer while the logic behind it is in
-reset: the AXI4-Lite ``awready``, ``wready``, ``arready``, ``bvalid`` and
-``rvalid`` and the master's ``awvalid`` and ``wvalid`` are held low, and
-front-end samples are ignored. The first core cycle after the synchronized
-reset ends can already accept an AXI4-Lite request.
+used synchronously. A reset must be held low for at least two edges of its
+own clock, and that clock must run meanwhile. No port accepts a transfer
+while the logic behind it is in reset: the AXI4-Lite ``awready``,
+``wready``, ``arready``, ``bvalid`` and ``rvalid`` and the master's
+``awvalid`` and ``wvalid`` are held low, and front-end samples are ignored.
+The first core cycle after the synchronized reset ends can already accept an
+AXI4-Lite request.
 
 A core reset alone clears every register, job, channel and ring to its reset
 value. ``i_core_rst_n`` is also ARESETn of both AXI interfaces, so the
@@ -219,12 +227,15 @@ Bit  Name            Set when
 a write of one to the same bit in the same cycle leave the bit set.
 
 REFUSE bits. A refused request ends in SLVERR, changes nothing else, and sets
-``STATUS.REFUSED`` and every cause bit that applies:
+``STATUS.REFUSED`` and its cause bits. A channel command or a seed is checked
+in steps and reports the causes of the step that refused it (see Channel
+programming and Seeding). Any other request sets every cause bit that applies:
 
 ===  ==========  =======================================================================================================
 Bit  Name        Request refused
 ===  ==========  =======================================================================================================
-0    PENDING     Any write to a channel (other than CANCEL) whose commit is still pending, a seed to such an L5 channel
+0    PENDING     A write to a channel (other than CANCEL or a CMD of zero) whose commit is still pending, a seed to such
+                 an L5 channel
 1    MARGIN      A START whose start SC is less than START_MARGIN (4,092) samples ahead of SC
 2    QUEUE_FULL  A job submitted while JOB_DEPTH jobs are held
 3    NC          A search job with NC of 0 or above 64
@@ -286,8 +297,12 @@ Offset  Name        Type  Reset  Fields
 0x0300  DEC_L1_TRK  RW    0      [15:0] rq_target, [19:16] rq_loop_log2, [20] rq_freeze, [31:24] rq_manual
 0x0304  DEC_L1_ACQ  RW    0      Same fields for the L1 acquisition stream
 0x0308  DEC_L5_TRK  RW    0      Same fields for the L5 tracking stream
-0x030C  DEC_STATUS  RO    0      [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
+0x030C  DEC_STATUS  RO    build  [7:0] l1_trk_level, [15:8] l1_acq_level, [23:16] l5_trk_level
 ======  ==========  ====  =====  =========================================================================
+
+Each level of ``DEC_STATUS`` starts at 32 after a core reset (decimation
+specification, Level loop), so the register reads 0x00202020 until samples
+arrive, and 0x00002020 with EN_L5 = 0.
 
 With EN_L5 = 0 the L5 blocks stay in the map. Their configuration registers
 are written and read as usual but drive nothing, and their status registers
@@ -459,9 +474,10 @@ Channel programming
 
 A channel is programmed in two steps. The host writes the shadow words, which
 changes nothing in the datapath, and then writes ``CH_CMD`` with exactly one
-bit set. Each command bumps the channel's 4-bit commit generation, travels to
-the tracking datapath as one ``trk_cmt_t``, and sets the channel's pending
-flag until gnl_trk reports the commit done. Dumps and loop updates carry the
+bit set. A ``CH_CMD`` write of zero is accepted and does nothing, also on a
+reserved or pending channel. Each command bumps the channel's 4-bit commit
+generation, travels to the tracking datapath as one ``trk_cmt_t``, and sets
+the channel's pending flag until gnl_trk reports the commit done. Dumps and loop updates carry the
 generation they were computed under, and the datapath drops any from an older
 one, so an update computed before a command never lands after it.
 
@@ -496,20 +512,31 @@ begins at or after it, if ``start_sc`` is not a pair boundary). A NCO commit
 wins over a loop update at the same epoch because the update carries the old
 generation.
 
-The checks made on a command, in terms of the REFUSE causes, are:
+A command is checked in the steps below, in this order, and a refusal reports
+only the causes of the first step that fails.
 
-* every command: RESERVED if a job holds the channel, BAD_CMD if more than
-  one bit is set, PENDING if a commit is still pending (CANCEL excepted),
-* COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to +256
-  (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to -13, the
-  prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5 and 6 lie
-  within plus or minus 256. CODE_LEN unless the code length is 1 to 10,230.
-  The shadow's signal type decides SIG_TYPE and whether the E1 limits of
-  SPACING and CODE_LEN apply (see Galileo E1 channels),
-* COMMIT_CFG to an enabled channel: SIG_FIXED if the shadow's signal type or
-  code length differs from the channel's,
-* START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the command
-  is checked, and BAD_CMD if the channel is enabled.
+1. RESERVED if a job holds the channel, with BAD_CMD if more than one bit is
+   set.
+2. BAD_CMD if more than one bit is set. A CANCEL that passes this step is
+   accepted.
+3. PENDING if a commit is still pending.
+4. The checks of the command itself, reported together. DISABLE and
+   COMMIT_NCO have none, and the others have these:
+
+   * COMMIT_CFG and START: SPACING unless the early tap (tap 2) is +13 to
+     +256 (0.05 to 1 chip ahead of prompt), the late tap (tap 4) is -256 to
+     -13, the prompt offset (tap 3) is 0 and, with EN_MPMON = 1, taps 0, 1, 5
+     and 6 lie within plus or minus 256. CODE_LEN unless the code length is 1
+     to 10,230. The shadow's signal type decides SIG_TYPE and whether the E1
+     limits of SPACING and CODE_LEN apply (see Galileo E1 channels),
+   * COMMIT_CFG to an enabled channel: SIG_FIXED if the shadow's signal type
+     or code length differs from the channel's,
+   * START: MARGIN unless ``start_sc`` is at least SC + 4,092 when the
+     command is checked, and BAD_CMD if the channel is enabled.
+
+So a write of 0x3 to a channel whose start is pending is refused with BAD_CMD
+alone (REFUSE 0x00800), and a START there with PENDING alone (0x00001), even
+when its ``start_sc`` is too close or the shadow holds taps out of range.
 
 For example, to start channel 5 about 1 ms ahead the host writes the shadow
 words, reads ``SC_LO`` and ``SC_HI``, writes ``SC + 40,920`` to
@@ -569,8 +596,11 @@ A write of ``SEED_REQ`` reads the L1 channel's status from gnl_loop and sends
 is refused with BIT_SYNC if the L1 channel has no bit sync, SEED_CH if the
 channel numbers do not name an L1 and a disabled, unreserved L5 channel of the
 build or the L1 channel was last started as E1, and PENDING if the L5 channel
-has a commit pending. The write response
-returns once gnl_loop has taken the request.
+has a commit pending, all that apply together. BIT_SYNC is judged only when
+EN_L5 = 1 and the first number names an L1 channel of the build. A seed whose
+first channel is absent or an L5 channel, and every seed with EN_L5 = 0, is
+refused with SEED_CH and without BIT_SYNC, whatever the bit sync. The write
+response returns once gnl_loop has taken the request.
 
 Galileo E1 channels
 ~~~~~~~~~~~~~~~~~~~
@@ -811,9 +841,11 @@ bounds.
 Time base
 ---------
 
-SC is the 64-bit count of samples popped from the sample FIFO, and every time
-in the registers and records is an SC value. ``SC_LO`` returns the live low
-word and latches the high word for the next ``SC_HI`` read.
+SC is a 64-bit count of the samples popped from the sample FIFO. The first
+sample after a core reset has SC 0, and every time in the registers and
+records is an SC value. ``SC_LO`` returns the live low word of the latest
+sample's SC (0 before the first sample) and latches the high word for the
+next ``SC_HI`` read.
 
 The time base is invalid after a core reset and after every sample restart,
 and the host makes it valid with ``TIMEBASE.REARM``. While it is invalid no
@@ -836,16 +868,19 @@ An epoch is an L1 pair boundary, so it is programmed in pairs of 20 samples
 valid, the next epoch is armed in gnl_trk as soon as the latch buffer is
 empty, provided it lies more than 40 samples ahead of SC. ``o_meas_arm`` is
 then held high, with ``o_meas_sc`` equal to 20 x ``MEAS_NEXT``, until
-``i_meas_done``. ``MEAS_NEXT`` then advances by
-``MEAS_PERIOD``. gnl_trk writes one ``meas_t`` per channel enabled at the
-epoch and then raises ``i_meas_done``, also when no channel was enabled. Only
-then do the records go to the measurement ring, in the order gnl_trk wrote
-them. An epoch that comes within 40 samples while the buffer is still armed or
-draining is skipped, counted in ``MEAS_SKIPPED`` and flagged by
-``STATUS.MEAS_SKIP``. A record never mixes two epochs. The host should
-program ``MEAS_NEXT`` ahead of SC before it sets ``MEAS_EN``, because every
-epoch that SC has already passed is counted as skipped while the block steps
-through them, one every two cycles.
+``i_meas_done``. ``MEAS_NEXT`` advances by ``MEAS_PERIOD`` as the epoch is
+armed. An armed epoch stays armed and is recorded at its pair, whatever is
+written to ``MEAS_EN`` or ``MEAS_NEXT`` meanwhile. gnl_trk writes one
+``meas_t`` per channel enabled at the epoch and then raises ``i_meas_done``,
+also when no channel was enabled. Only then do the records go to the
+measurement ring, in the order gnl_trk wrote them. An epoch that comes within 40
+samples while the buffer is still armed or draining is skipped, counted in
+``MEAS_SKIPPED`` and flagged by ``STATUS.MEAS_SKIP``. A record never mixes
+two epochs. The host should program ``MEAS_NEXT`` ahead of SC before it
+sets ``MEAS_EN``, because every epoch that SC has already passed is counted
+as skipped while the block steps through them, one every two cycles. The
+``rec_meas`` bit of ``CH_TAP6`` is stored and has no effect, because every
+enabled channel is recorded at every epoch.
 
 The tracking scheduler refuses a pair when its band's pair ring is full
 (``STATUS.TRK_OVERRUN_L1`` or ``STATUS.TRK_OVERRUN_L5``). If the refused pair
