@@ -42,9 +42,12 @@ CORE_ASPECT_RATIO_gnl_trk = 2.6
 export CORE_ASPECT_RATIO = $(or $(CORE_ASPECT_RATIO_$(DESIGN_NAME)),1.0)
 
 # Hold fixes made before routing lose a few ps to the routed wires. gnl_loop
-# keeps 15 ps, because routing took 14 ps of hold from its state RAM's address
-# pins at 10 ps, and at 20 ps the hold buffers on its port paths missed setup.
-HOLD_SLACK_MARGIN_gnl_loop = 15
+# keeps 12 ps. With 10 ps routing took 14 ps of hold from its state RAM's
+# address pins, and with 15 ps the hold buffers on the path from i_seed_valid
+# to the hand-off register missed setup. gnl_acq keeps 20 ps, because with
+# 10 ps routing left the data pins of its snapshot RAM short of hold.
+HOLD_SLACK_MARGIN_gnl_loop = 12
+HOLD_SLACK_MARGIN_gnl_acq = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),10)
 
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr/signoff.tcl
