@@ -9,43 +9,43 @@ figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
 The figures come from several commits, because a unit is laid out and proved
-again only when its RTL or a package type that it uses has changed. The table
-gives the commit of each set. The RTL is that of commit dcf7146, which
-changes only the last stage of the loop multiplier in gnl_loop against
-commit 67505b6, and adds unused constants for the E1 signal types and
-record fields to the register package.
+again only when its RTL, a package type that it uses or its constraints have
+changed. The table gives the commit of each set. The RTL is that of commit
+8f4e657, which mends the loop engine's first reinit after a core reset
+(gnl_loop) and the last-pass lane mask of acquisition (gnl_acq). Commit
+cc94158 is that RTL with the crossing bound of Clock crossings below, and
+commit 23051b9 changes only the hold margins of the layout configuration.
 
 =====================================  =====================================  ========
 Figures                                Make target                            Commit
 =====================================  =====================================  ========
-Full-size synthesis, both builds       ``make synth``                         dcf7146
-Whole-build proofs, both builds        ``make synth-eq-top``                  dcf7146
-gnl_trk, gnl_time layout               ``make pnr-<unit>``                    67505b6
-gnl_loop layout                        ``make pnr-gnl_loop``                  57715d8
-gnl_trk, gnl_time proofs               ``make synth-eq-<unit>``               67505b6
-gnl_loop proof                         ``make synth-eq-gnl_loop``             dcf7146
+Full-size synthesis, both builds       ``make synth``                         cc94158
+Whole-build proofs, both builds        ``make synth-eq-top``                  cc94158
+gnl_loop, gnl_acq layout               ``make pnr-<unit>``                    23051b9
+gnl_loop, gnl_acq proofs               ``make synth-eq-<unit>``               cc94158
 gnl_fe layout and proof                ``make pnr-gnl_fe``,                   b33149e
                                        ``make synth-eq-gnl_fe``
-Layout of the other six units          ``make pnr-<unit>``                    1ed8f65
-Proofs of the other six units          ``make synth-eq-<unit>``               e7ba8ae
-Gate-level reset check                 ``make gates-synth``,                  dcf7146
+gnl_trk, gnl_time layout               ``make pnr-<unit>``                    67505b6
+gnl_trk, gnl_time proofs               ``make synth-eq-<unit>``               67505b6
+Layout of the other five units         ``make pnr-<unit>``                    1ed8f65
+Proofs of the other five units         ``make synth-eq-<unit>``               e7ba8ae
+Gate-level reset check                 ``make gates-synth``,                  cc94158
                                        ``make gates-reset``
 Acquisition search on gates            ``make gates-acq``                     b69d145
 =====================================  =====================================  ========
 
-The RTL of gnl_trk, gnl_loop, gnl_time and gnl_top changed after commit
-5ba5e88, so every figure of these units and of the whole design was measured
-again. The RTL of gnl_fe and every package type that it uses have not changed
-since commit 5ba5e88, and gnl_fe was laid out and proved again at commit
-b33149e, under the delay limit on the crossing paths (Clock crossings below).
-The other six units and the package types that they use have not
-changed since release 1.1. At commit dcf7146 the full-size synthesis, the
-whole-build proofs, the gate-level reset check and the proof of gnl_loop were
-run again. gnl_loop was laid out again at commit 57715d8, which changes only
-its hold margin in the layout configuration. gnl_trk and gnl_time keep their
-figures from commit 67505b6. ``make gates-acq`` ran on the RTL of release 1.0
-apart from three unused constants of the register package, and it was not
-repeated since.
+The corrections of gnl_loop and gnl_acq came in with commit 8f4e657, and the
+constraints of both clocks changed at commit 08ec41f, so the full-size
+synthesis, the whole-build proofs, the gate-level reset check and the layouts
+and proofs of gnl_loop, gnl_acq and gnl_fe were run again. The RTL of gnl_fe
+and of every package type are the same at commit 8f4e657 as at commit b33149e,
+where gnl_fe was laid out and proved under the crossing bound. gnl_trk and
+gnl_time keep their figures from commit 67505b6, and the other five units
+theirs from release 1.1, because their RTL, the package types that they use
+and their constraints have not changed since. ``make gates-acq`` ran on the
+RTL of release 1.0 apart from three unused constants of the register package,
+and it was not repeated since, so the gate-level search has not run with the
+new lane mask.
 
 Constraints
 -----------
@@ -96,12 +96,13 @@ correct only while its paths are short:
 
 Every path from one clock to the other, in both directions, is therefore
 bounded to one core period (2,036 ps) with clock latency ignored
-(``set_max_delay -ignore_clock_latency``). Hold is not checked between the two clocks (``set_false_path -hold``),
-because no edge of one has a fixed place against the other. These two
-commands, written the same way in ``gnl_top.sdc`` and ``gnl_fe.sdc``, are the
-only timing exceptions in the design. The timer checks the bound against the
-delay of the data path plus the capturing flop's setup time, without the
-clock uncertainty, which it does not apply to a delay limit.
+(``set_max_delay -ignore_clock_latency``). Hold is not checked between the two
+clocks (``set_false_path -hold``), because no edge of one has a fixed place
+against the other. These two commands, written the same way in ``gnl_top.sdc``
+and ``gnl_fe.sdc``, are the only timing exceptions in the design. The timer
+checks the bound against the delay of the data path plus the capturing flop's
+setup time, without the clock uncertainty, which it does not apply to a delay
+limit.
 
 Synthesis, placement and repair take the bound like any other constraint,
 and the layout sign-off reports the worst slack of the crossing paths at each
@@ -109,8 +110,8 @@ corner on a line of its own. ``make pnr-gnl_fe`` fails when either line is
 missing or negative. The synthesis targets print the worst crossing path in
 each direction, timed with ideal clocks.
 
-The figures below were measured with the constraints of commit 08ec41f on
-the RTL of commit eed44ae.
+The gnl_fe figures are from commit b33149e and those of the two builds from
+commit cc94158.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +129,7 @@ the RTL of commit eed44ae.
      - 1,755.2 sample to core, 1,845.7 core to sample
      - ``make synth-eq-gnl_fe``
    * - Default build synthesis, ideal clocks
-     - 1,719.1 sample to core, 1,843.0 core to sample
+     - 1,725.0 sample to core, 1,832.8 core to sample
      - ``make synth-default``
    * - L1-only build synthesis, ideal clocks
      - 1,720.1 sample to core, 1,843.3 core to sample
@@ -149,17 +150,21 @@ plus the clock skew between the two launching and the two capturing flops,
 which the bound leaves out, would come close to that on the core side. The
 crossing paths as laid out are 282 ps at most, so the real margin is wide.
 
-To see that the flow honours the bound, we laid out gnl_fe twice more outside
-the repository with the sample-to-core limit lowered in a copy of
-``gnl_fe.sdc``. At 250 ps synthesis and repair shortened the FIFO word path,
-and the crossing lines read 20.5 ps (WC) and 137.9 ps (BC). At 120 ps the slow
-corner missed by 89.1 ps on that path, and ``make pnr-gnl_fe`` failed.
+To see that the flow honours the bound, we laid out gnl_fe again outside the
+repository from copies of ``gnl_fe.sdc`` with lower limits. With the
+sample-to-core limit at 250 ps, synthesis and repair shortened the FIFO word
+path, and the crossing lines read 20.5 ps (WC) and 137.9 ps (BC). At 120 ps
+the slow corner missed by 89.1 ps on that path, and ``make pnr-gnl_fe``
+failed. With both limits at half a core period (1,018 ps) every target was
+met, with crossing lines of 649.8 ps (WC) and 844.4 ps (BC), so a tighter
+bound would cost the layout nothing.
 
 The synthesis estimate of gnl_fe on its own misses the clock by 75 ps under
 these constraints (``make synth-eq-gnl_fe``), on paths from the port
 ``i_sample_rst_n`` to the first flops of the sample side's synchronizers. Those
-are sample-clock paths, with 19,366 ps of slack in ``report_checks`` after synthesis
-and 19,285 ps at the slow corner after layout. The estimate gives each pin a
+are sample-clock paths. The one to ``u_fifo.g_wr_ptr_sync[2]`` has 19,366 ps
+of slack in ``report_checks`` after synthesis and 19,285 ps at the slow corner
+after layout. The estimate gives each pin a
 single required time, and these pins also end crossing paths under the delay
 limit, which is the likely cause. With the clock groups used before, the same
 synthesis met the clock by 6 ps. The whole design, whose sample reset reaches
@@ -208,7 +213,7 @@ RAM macros
 
 The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
 the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
-halo, take the least floorplan area. At commit 67505b6 the default build
+halo, take the least floorplan area. At commit cc94158 the default build
 holds 114 macros with 64,222 square micrometres of macro area
 (``make synth-default``). On the earlier RTL where the choice was first
 measured it gave 107 macros and 62,021 square micrometres, against 60 macros
@@ -241,11 +246,11 @@ also routed cleanly with the smaller tiles (WC setup 86.3 ps, hold 35.5 ps),
 but the full-size tracking unit uses fakeregfile_128x64 again, so the layout
 keeps the columns.
 
-With the E1 fields in the channel state and the dump records, gnl_trk holds
-28 fakeregfile_32x46 at 8 channels (16 for the channel state and 12 for the
-dump FIFO). Each tile takes 18.8 um of a column with its halo, so the two
-columns need 14 tiles and about 266 um each, where a square core at 40%
-utilization is only 174 um high. The layout configuration therefore gives gnl_trk a core 2.6
+With the E1 fields in the channel state and the dump records, gnl_trk holds 28
+fakeregfile_32x46 at 8 channels (16 for the channel state and 12 for the dump
+FIFO). Each tile takes 18.8 um of a column with its halo, so the two columns
+need 14 tiles and about 266 um each, where a square core at 40% utilization is
+only 174 um high. The layout configuration therefore gives gnl_trk a core 2.6
 times as high as it is wide (``CORE_ASPECT_RATIO``), about 280 by 108 um at
 the same area.
 
@@ -254,12 +259,14 @@ Unit synthesis and equivalence
 
 Measured with ``make synth-eq`` at full size, which synthesizes each unit on
 its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
-the netlist equal to the unit's RTL. The row of gnl_loop is from commit
-dcf7146 (``make synth-eq-gnl_loop``), the rows of gnl_trk and gnl_time are
-from commit 67505b6 (``make synth-eq-gnl_trk``, ``make synth-eq-gnl_time``),
-the row of gnl_fe is from commit b33149e (``make synth-eq-gnl_fe``), and the
-others are from release 1.1. Area is in square micrometres and includes the RAM macros. Slack is the
-synthesis estimate after placement wires, clock tree and port buffers.
+the netlist equal to the unit's RTL. The rows of gnl_loop and gnl_acq are
+from commit cc94158 (``make synth-eq-gnl_loop``, ``make synth-eq-gnl_acq``,
+20 s and 15 s on four threads), the row of gnl_fe is from commit b33149e
+(``make synth-eq-gnl_fe``), the rows of gnl_trk and gnl_time are from commit
+67505b6 (``make synth-eq-gnl_trk``, ``make synth-eq-gnl_time``), and the
+others are from release 1.1. Area is in square micrometres and includes the
+RAM macros. Slack is the synthesis estimate after placement wires, clock tree
+and port buffers.
 Synthesis trades spare time for area, so a met unit shows little slack.
 
 .. list-table::
@@ -296,10 +303,10 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - +15
      - equal
    * - gnl_acq
-     - 36,788
-     - 8,706
-     - 30,175
-     - +1
+     - 36,793
+     - 8,703
+     - 30,173
+     - +27
      - equal
    * - gnl_dfft
      - 52,724
@@ -320,10 +327,10 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - +58
      - equal
    * - gnl_loop
-     - 39,685
-     - 7,397
-     - 15,952
-     - +36
+     - 40,320
+     - 7,470
+     - 15,999
+     - +8
      - equal
    * - gnl_time
      - 61,419
@@ -337,31 +344,26 @@ of gnl_fe is on sample-clock paths from its reset port, which the estimate
 misjudges under the delay limit and which meet the sample clock by over 19 ns
 in ``report_checks`` and after layout (Clock crossings above).
 
-gnl_loop missed the clock by 16 ps at commit 67505b6 (39,636 cells, area 15,930), on the 34-bit add of the
-multiplier's last stage (``u_core.u_mul.hh_r`` to ``hi_r``), which synthesis
-built as a ripple chain of full adders. Commit dcf7146 sums the upper half of
-that word twice, with and without a carry in, and picks one by the carry of
-the lower half, with the same latency. The unit now meets the clock by 36 ps
-for 49 more cells. Its latest paths run from the micro-instruction register
-``u_core.uop_r`` to the multiplier's partial products (``u_core.u_mul.pp_r``)
-and meet it by 36 to 50 ps, and the add of the last stage is no longer among
-them. That path missed by 9 ps at commit 67505b6 although its RTL has not
-changed since, so its margin depends on how synthesis sizes the rest of the
-unit. Two runs of ``make synth-eq-gnl_loop`` at commit dcf7146, with one and
-with two threads, gave the same figures.
+gnl_loop meets the clock by 8 ps. Its latest paths run from the
+micro-instruction register ``u_core.uop_r`` to the multiplier's partial
+products (``u_core.u_mul.pp_r``). The multiplier's last stage sums the upper
+half of its 34-bit word twice, with and without a carry in, and picks one by
+the carry of the lower half. A single add there was built as a ripple chain
+of full adders and missed the clock by 16 ps. The unit's margin depends on
+how synthesis sizes the rest of it, and it was 36 ps before the E1
+missed-dump step and the reinit clear flag were added.
 
-gnl_time used to miss it by 6 ps on
-a path from ``i_ch_enabled`` to ``o_ccfg_we``, which ran from port to port
-through the 72-way pick of the channel's enable bit, so the unit constraints
-left it only 20% of the period. ``o_ccfg_we`` now comes from a registered
-copy of that bit.
+gnl_time used to miss the clock by 6 ps on a path from ``i_ch_enabled`` to
+``o_ccfg_we``, which ran from port to port through the 72-way pick of the
+channel's enable bit, so the unit constraints left it only 20% of the period.
+``o_ccfg_we`` now comes from a registered copy of that bit.
 
 Full-size synthesis
 -------------------
 
-Measured at commit dcf7146 with ``make synth`` (``make synth-default`` and
+Measured at commit cc94158 with ``make synth`` (``make synth-default`` and
 ``make synth-l1only``) with the RAM wrappers mapped to the fakeram macros
-(``GNL_ASAP7_MACROS``).
+(``GNL_ASAP7_MACROS``). Each build took under 40 s on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -373,35 +375,34 @@ Measured at commit dcf7146 with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 350,048
-     - 83,961
-     - 115,933
-     - +10
+     - 351,855
+     - 84,031
+     - 116,099
+     - +32
      - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 39 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 331,196
-     - 83,772
-     - 107,410
-     - +39
+     - 332,764
+     - 83,818
+     - 107,502
+     - +18
      - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 35 fakeregfile_64x64
 
-In the default build the latest path runs through a notch filter of the L5
-interference mitigation (``g_imit_l5.u_imit_l5.g_notch[1].u_notch.prod_r``
-to ``y_re_r``). In the L1-only build it runs through the drift multiplier of
-detection (``u_det.job_r`` to ``u_det.u_drift.mul_a_r``), with the loop
-engine's CORDIC (``u_loop.u_core.u_cordic``) less than 1 ps behind. At
-commit 67505b6 the latest paths of both builds ran through the loop engine
-(the multiplier's last add in the L1-only build). Against that commit the
-carry select added 231 cells to the default build and 6 to the L1-only build
-and left the macros as they were. Only gnl_loop changed, yet the default
-build's margin fell from 71 to 10 ps on a path of gnl_imit, so the margin of
-a whole build can move by tens of picoseconds with a change elsewhere in the
-design.
+In the default build the latest path runs through the measurement time base
+(``u_time.u_base.meas_period_r`` to ``meas_next_r``), and in the L1-only build
+through a notch filter of the L1 interference mitigation
+(``u_imit_l1.g_notch[1].u_notch.w_r`` to ``cx_r``). Neither unit changed. The
+same synthesis under the same constraints at commits ebc3c97 (default) and
+0e7ac2c (L1-only), on the RTL before the two corrections, gave 349,778 cells,
+83,961 registers and +10 ps (default) and 331,289 cells, 83,772 registers and
++29 ps (L1-only), so the corrections add 2,077 and 1,475 cells, and the latest
+path of a whole build moves by tens of picoseconds with a change elsewhere in
+the design. The 100 macros of the L1-only build take 58,076 square
+micrometres.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. It ran at commit dcf7146 (``make synth-eq-top-default``
-and ``make synth-eq-top-l1only``), as it had at commit 67505b6. The macros
+RTL in one proof. It ran at commit cc94158 (``make synth-eq-top-default``
+and ``make synth-eq-top-l1only``, about 165 s each on four threads). The macros
 (114 in the default build, 100 in the L1-only build) are compared at their
 pins. The proof runs with both clocks, so glitches on clocks and resets and
 the clock-domain crossings are not checked, and values the RTL leaves unknown
@@ -429,13 +430,17 @@ gnl_trk, gnl_loop and gnl_time are over 40,000 cells on their own even at
 these sizes, and each is still laid out whole. A unit passes when every net is
 routed, the router leaves no DRC violation, setup and hold slack are not
 negative at either corner, and the routed netlist is proved equal to the RTL.
-``make pnr-table`` prints the table below from the units' reports. The row
-of gnl_loop was laid out at commit 57715d8 with ``make pnr-gnl_loop`` and
-printed with ``make pnr-table PNR_UNITS=gnl_loop``. The rows of gnl_trk and
-gnl_time were laid out at commit 67505b6 with ``make pnr-gnl_trk`` and
-``make pnr-gnl_time``. The row of gnl_fe was laid out at commit b33149e with
-``make pnr-gnl_fe``, and the other six rows are from release 1.1 (see the
-table of commits above).
+gnl_fe, the one unit with both clocks, must also show the worst slack of its
+crossing paths at both corners, and it must not be negative.
+``make pnr-table`` prints the table below from the units' reports. The rows
+of gnl_loop and gnl_acq were laid out at commit 23051b9 with
+``make pnr-gnl_loop`` and ``make pnr-gnl_acq`` (124 s and 76 s on four
+threads) and printed with
+``make pnr-table PNR_UNITS="gnl_fe gnl_acq gnl_loop"``. The row of gnl_fe was
+laid out at commit b33149e with ``make pnr-gnl_fe`` (36 s). The rows of
+gnl_trk and gnl_time were laid out at commit 67505b6 with ``make pnr-gnl_trk``
+and ``make pnr-gnl_time``, and the other five rows are from release 1.1 (see
+the table of commits above).
 
 .. list-table::
    :header-rows: 1
@@ -481,10 +486,10 @@ table of commits above).
      - equal
      - 2 fakeram7_2048x39
    * - gnl_acq
-     - 33,548
-     - 49,174
-     - 217 / 44
-     - 741 / 9
+     - 35,258
+     - 49,162
+     - 200 / 43
+     - 688 / 8
      - clean
      - equal
      - 5 fakeram7_256x256, 8 fakeram7_128x64
@@ -513,10 +518,10 @@ table of commits above).
      - equal
      - 28 fakeregfile_32x46
    * - gnl_loop
-     - 55,706
-     - 16,803
-     - 38 / 49
-     - 219 / 12
+     - 56,214
+     - 16,810
+     - 22 / 47
+     - 240 / 12
      - clean
      - equal
      - 3 fakeram7_128x64
@@ -534,45 +539,59 @@ core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
 Every unit meets every target. gnl_loop has the least setup slack at the
-slow corner (37.5 ps, from the port ``i_dump`` to the hand-off register
-``ho_r``), followed by gnl_time (51 ps, from the channel shadow's staging
+slow corner (22.1 ps, from the port ``i_seed_valid`` to the dump register
+``dump_r``), followed by gnl_time (51 ps, from the channel shadow's staging
 register to the response error flag ``u_chan.resp_err_r``) and gnl_imit
-(72 ps). The synthesis of gnl_loop at the layout size meets the clock by
-12 ps by its estimate (40,166 cells), and its latest path is the multiplier's
-middle add (``u_core.u_mul.p_r`` to ``mid_r``). At commit 67505b6 the same
-synthesis missed by 2 ps on that add, and the routed unit met the clock with
-17.5 ps to spare at the slow corner. The least hold slack is 5 ps, in
-gnl_code and gnl_trk at the fast corner. In gnl_trk it is a flop-to-flop path between two stages of the datapath's
-control pipeline (``u_dp.ctl_r``) whose capture flop sits later on the clock
-tree than its launch flop.
+(72 ps). The worst crossing path of gnl_fe meets its bound by 1,733.8 ps at
+the slow corner. The synthesis of gnl_loop at the layout size meets the clock
+by 3 ps by its estimate (39,998 cells), on a path from ``u_core.uop_r`` to
+``u_core.u_mul.pp_r``. The synthesis of gnl_acq at the layout size misses it
+by 12 ps by its estimate (19,577 cells), from ``ext_active_r`` to the lane
+phase ``u_lanes.phase_r``, where the RTL before the lane-mask correction met
+it by 5 ps. The routed gnl_acq meets the clock with 199.9 ps to spare at the
+slow corner. The least hold slack is 5 ps, in gnl_code and gnl_trk at the
+fast corner. In gnl_trk it is a flop-to-flop path between two stages of the
+datapath's control pipeline (``u_dp.ctl_r``) whose capture flop sits later on
+the clock tree than its launch flop.
 
-The gnl_loop layout keeps 15 ps of hold margin before routing
-(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), where the other units keep
-10 ps. With 10 ps, on the RTL of commit dcf7146, routing took about 14 ps of
-hold from bit 5 of the state RAM's address, which runs through one inverter
-from ``u_core.o_ram_addr[5]`` to ``addr_in[5]`` of the three
-fakeram7_128x64 tiles of ``u_state_ram``. The fast corner then missed hold
-by 4.2 ps (``make pnr-gnl_loop``, 55,937 cells, WC 66.5 / 35.0 ps,
-BC 221.0 / -4.2 ps, otherwise clean and equal). We tried the margin on the
-make command line (``make pnr-gnl_loop HOLD_SLACK_MARGIN=N``). With 20 ps
-the hold buffers on the path from ``i_dump`` to ``ho_r`` missed setup at the
-slow corner by 6.3 ps. With 12 ps and with 15 ps every target was met
-(WC setup 61.5 and 37.5 ps, BC hold 8.9 and 12.4 ps), and the configuration
-keeps 15 ps for the larger hold slack. The run of ``make pnr-gnl_loop`` at
-commit 57715d8 gave the figures of the 15 ps trial exactly.
+The gnl_loop layout keeps 12 ps of hold margin before routing and the gnl_acq
+layout 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), where the
+other units keep 10 ps. In gnl_loop, routing takes hold from bit 5 of the
+state RAM's address, which runs through one inverter from
+``u_core.o_ram_addr[5]`` to ``addr_in[5]`` of the three fakeram7_128x64
+tiles of ``u_state_ram``, and with 10 ps the fast corner missed hold there by
+4.2 ps on earlier RTL. A larger margin costs setup instead, because the hold
+buffers on the paths from the request ports also sit on their long paths
+into the hand-off and dump registers. On the RTL of commit 8f4e657, 15 ps
+missed setup at the slow corner by 33.7 ps, from ``i_seed_valid`` to
+``ho_r[134]`` through about twenty hold buffers (WC -33.7 / 55.6 ps,
+BC 239.7 / 13.2 ps, otherwise clean and equal). With 12 ps, given on the make
+command line (``make pnr-gnl_loop HOLD_SLACK_MARGIN_gnl_loop=12``), every
+target was met, and the run at commit 23051b9 gave the same figures. So a
+small change to gnl_loop can make its layout fail again on one side or the
+other.
+
+In gnl_acq, the default 10 ps left the fast corner 6.5 ps short of hold from
+the port ``i_snap_wdata[44]`` to the write-data pin of a snapshot RAM tile
+(fakeram7_256x256, whose hold time is 50 ps), on a net that feeds five tiles
+(WC 419.8 / 45.9 ps, BC 832.0 / -6.5 ps, otherwise clean and equal). With
+20 ps every target was met, and the slow corner kept 199.9 ps of setup slack.
+The release 1.1 layout of gnl_acq met hold with 10 ps (9 ps at the fast
+corner), and its RTL differs only in the lane mask, so this margin depends on
+placement more than on the RTL.
 
 Note that gnl_time still needs far more hold buffers than the other units:
-about 13,900 after clock tree synthesis and 8,900 more after global routing
-at commit 67505b6, against 11,500 and 2,400 in gnl_trk (release 1.1 took
-13,300 and 5,600 in gnl_time). The unit constraints launch an input
-20 ps after an ideal clock edge, while the registers of gnl_time capture about
-200 ps after that edge through the unit's own clock tree (190 to 220 ps at the
-slow corner after routing), so every flop fed from a port needs that delay
-added. Before the fix, about 7,400 such flops sat behind the three wide record
-inputs and repair ran out of buffers (15,204, with 124 ps of hold still
-missing). A trial outside the repository timed the ports against a virtual clock with the
-spread of the unit's own clock latency (80.9 ps early, 356.2 ps late), which
-made hold worse (-259 ps at BC), so the constraints were left as they are.
+about 13,900 after clock tree synthesis and 8,900 more after global routing at
+commit 67505b6, against 11,500 and 2,400 in gnl_trk (release 1.1 took 13,300
+and 5,600 in gnl_time). The unit constraints launch an input 20 ps after an
+ideal clock edge, while the registers of gnl_time capture about 200 ps after
+that edge through the unit's own clock tree (190 to 220 ps at the slow corner
+after routing), so every flop fed from a port needs that delay added. Before
+the fix, about 7,400 such flops sat behind the three wide record inputs and
+repair ran out of buffers (15,204, with 124 ps of hold still missing). A trial
+outside the repository timed the ports against a virtual clock with the spread
+of the unit's own clock latency (80.9 ps early, 356.2 ps late), which made
+hold worse (-259 ps at BC), so the constraints were left as they are.
 
 Gate level
 ----------
@@ -586,11 +605,12 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes on the netlist of commit dcf7146 (350,048 cells, the
-figures of ``make synth-default``), as it did on that of commit 67505b6. A
-copy of the testbench outside the repository with the resets never asserted
-failed the same check on the netlist of commit 67505b6, with the control
-outputs unknown in all 400 cycles, so the check does see unknown values.
+AGC words. It passes on the netlist of commit cc94158 (351,855 cells, the
+figures of ``make synth-default``), where ``make gates-synth`` took 30 s and
+the check about one second. A copy of the testbench outside the repository
+with the resets never asserted failed the same check on that netlist, with
+the control outputs unknown in all 400 cycles, so the check does see unknown
+values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist, from synthesis to
@@ -644,11 +664,13 @@ corner was 0.7 ps, from the reinit pending bits (``ri_pend_r``) to the
 hand-off register (``ho_r``), so before detailed routing every path met the
 clock, the multiplier add that misses the synthesis estimate included.
 
-The gate-level runs use the
-default build at full size. The L1-only netlist and the layout-size netlist
+The gate-level runs use the default build at full size. The L1-only netlist and the layout-size netlist
 were not simulated, and no netlist was simulated with timing. The full-size
 design is timed at the slow corner only, by the synthesis estimate.
 
-gnl_imit, gnl_dec, gnl_code, gnl_acq, gnl_dfft and gnl_det were not laid out
-or proved again on the E1 RTL, because their RTL and the package types they
-use are those of release 1.1.
+gnl_imit, gnl_dec, gnl_code, gnl_dfft and gnl_det were not laid out or proved
+again in release 1.2, and gnl_trk and gnl_time not after commit 67505b6,
+because their RTL, the package types that they use and their constraints have
+not changed. ``make gates-acq`` was not run on the lane-mask correction of
+gnl_acq, whose acquisition search on gates dates from release 1.0. At full
+size the crossing paths are timed by synthesis alone, with ideal clocks.
