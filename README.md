@@ -9,23 +9,27 @@ Galileo E1-B or E1-C when the host starts it so. A shared loop engine closes
 the carrier and code loops. The host sees AXI4-Lite registers and an AXI4 master
 that writes result, measurement and correlation records into rings.
 
-This is release 1.2. It adds Galileo E1 open-service tracking to the
-default build: any L1 channel can track the E1-B data or E1-C pilot signal
-against a BOC(1,1) replica, with the secondary code searched and wiped off on
-E1-C and a bump-jump counter that moves a channel locked on a side peak by
-half a chip. E1 symbol timing follows the dumps' quarter index, so after a
-dump that the tracking FIFO drops the secondary-code search still
-completes, one block later at most. The L1-only part refuses E1. The release also corrects release
-1.1. A seeded L5 start no longer lands half an L5 chip late after a split L1
-epoch, the DC loop escapes from a blanker that holds every sample, a
-configuration commit and a disable now reach the loop engine (before, a
-configuration commit left the channel's loop open until the next NCO
-commit), the micro-operation table takes its addresses from labels, and CI
-keeps its logs in its own build folder. No data corruption or hang is
-known. Each figure below names the make target that measured it, and a
-figure not measured on the RTL of this release says so. What still misses a
-target or a sign-off check is listed, with its best figure, under Known
-issues.
+This is release 1.3, which corrects release 1.2. A channel that the host
+starts while the loop engine is still sweeping its state after a core reset
+starts from cleared loop state, a search window whose last pass wraps past
+bin 2,045 evaluates its wrapped bins, and every path between the core and
+sample clocks is bounded in synthesis and layout, with its slack reported at
+both corners by the layout sign-off. The interface, tracking and code
+generation specifications state the order of the command checks, the seed
+refusals and the reset values of each build.
+
+Release 1.2 added Galileo E1 open-service tracking to the default build. Any
+L1 channel can track the E1-B data or E1-C pilot signal against a BOC(1,1)
+replica, with the secondary code searched and wiped off on E1-C and a
+bump-jump counter that moves a channel locked on a side peak by half a chip.
+E1 symbol timing follows the dumps' quarter index, so after a dump that the
+tracking FIFO drops the secondary-code search still completes, one block
+later at most. The L1-only part refuses E1.
+
+No data corruption or hang is known. Each figure below names the make target
+that measured it, and a figure not measured on the RTL of this release says
+so. What still misses a target or a sign-off check is listed, with its best
+figure, under Known issues.
 
 ```
  L1 4b I/Q --+                      +-- imit L1 -- dec L1 --+-- 4.092 Msps ----------+
@@ -222,6 +226,7 @@ found by a probe or by reasoning.
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. After those runs the loop engine's micro-operation table gained the 23 entries of the E1 missed-dump step, and `make synth`, `make pnr-gnl_loop`, the equivalence runs and the gate-level checks were not run again on that RTL. |
+| Search window range | `JOB_BINS` is not range-checked and no REFUSE cause covers it. A `start_bin` of 2,046 or more reaches the acquisition unreduced (a simulation assertion of gnl_acq fires), and a `bin_count` of 0 or above 2,046 gives passes that repeat bins or a last pass masked whole, with a floor of 0. Software must keep `start_bin` below 2,046 and `bin_count` from 1 to 2,046. Found by reading the acquisition RTL, not yet changed. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
