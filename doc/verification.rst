@@ -951,6 +951,33 @@ states, so these tests also fail on an unknown value that reaches a checked
 output or an assertion. A line with ``sim=second`` fails when
 ``GNL_SIM2_CMD`` is not set (``tools/tools.mk`` sets it for every make target).
 
+Twenty-two more top-level tests run on the second simulator without counters,
+because the tests that keep their counters reach every line, branch and cover
+point that they do. They are the three stall-reset tests, ``top_reset_record``,
+``top_acq_cap_timeout``, the ten acquisition tests of the default build other
+than ``top_acq_timeout`` and ``top_acq_restart``, ``top_snapshot``,
+``top_track_one``, ``top_track_all``, ``top_track_cmem``, ``top_e1_handoff``,
+``top_e1_move_cfg`` and ``top_e1_refusals_l1only``. We ran every test outside
+the trials with its counters (215 databases) and merged the databases as the
+coverage report does, once with all of them and once without the 22. The two
+merges gave the same hit lines and branches in every file and the same cover
+points, and ``make coverage`` on that run, with the 22 lines changed, printed
+the same figures as before: lines 98.1% (6,288/6,411), branches 96.2%
+(4,882/5,074) and 26 of 26 cover points, with no exclusion.
+
+Note that a comparison of the databases point by point is not enough. Counted
+by file, line, column and kind, every point that ``top_e1_move_split``
+reaches is also reached by another test, yet the report's merge without that
+test loses 310 branch points (see above). So a test only moves when the
+report's merge without it still gives the same figures. Every long top-level
+test that keeps its counters fails that check once the 22 are gone.
+``top_e1_move_split`` would take 310 branch points with it, ``top_acq_timeout``
+12, ``top_host_rings`` 9, ``top_host_commits`` 5, ``top_e1_refusals`` 2 and
+``top_acq_restart`` the cover point c_sample_reset_in_capture. The short tests
+keep their counters because each runs in a few CPU seconds in Verilator, less
+than on the second simulator (``top_smoke`` 0.8 against 2.0). A new test moves
+only after the same comparison on a counted run that includes it.
+
 ``top_model_stats`` and ``trk_e1_signal`` say ``counters=no`` as well. They
 are checks of the Python models, and their testbench (``gnl_tb_result``)
 contains no RTL and only prints the result that the generator wrote. Without
@@ -1431,6 +1458,9 @@ Loop statistics tests (7)          1,270      965        the loop testbench's mo
 Mutants (66 rows)                  about      1,276      each row's tests one at a time, cheapest first, up to
                                    1,900                 the first kill
 Proofs (seven tasks)               439        281        Bitwuzla or Yices without unrolling (formal plan)
+22 counted top-level tests         2,149      699        run on the second simulator without counters, and the
+                                                         build of ``top_acq_cap_timeout`` no longer needed, with
+                                                         the same coverage figures (light load, see below)
 =================================  =========  =========  =====================================================
 
 One run of ``.ci/run`` on a fresh clone of the final tree before the last
@@ -1455,9 +1485,28 @@ and coverage and the mutants (1,072 s) came after it, with a build folder of
 1.46 GB at the end. So on two cores CI stays within the two-hour limit by
 only about four minutes, counting ``top_e1_move_split`` again takes about two
 and a half of them, and the 90-minute budget is missed by 26 minutes (about 28 with that test). The largest
-items left are the counted top-level tests on Verilator (``top_acq_cap_timeout``
+items left were the counted top-level tests on Verilator (``top_acq_cap_timeout``
 alone took 484 CPU seconds there against 62 on the second simulator) and the
 interference trials.
+
+Since that run, 22 counted top-level tests run on the second simulator
+without counters (see Coverage). We measured them on the 8-core machine at a
+load average of about 4 to 8, lighter than that of the runs above, with
+``dv/bin/run_tests.py --coverage --jobs 3`` on Verilator and the same runner
+with the second simulator's command. The 22 took 2,086 CPU seconds in
+Verilator with their counters and 699 on the second simulator, and the build
+of ``top_acq_cap_timeout``'s own testbench (63 CPU seconds) is no longer made,
+so a CI run saves about 1,450 CPU seconds at that load. The second simulator
+runs a test on several threads, and pinned to one core ``top_acq_bitflip``
+took 15.7 CPU seconds there against 22.5 unpinned, so the figure for the second
+simulator is on the high side for a two-core machine. On two cores the test
+step keeps both cores busy (10,499 CPU seconds of tests and builds and 858 of
+proofs in 5,896 s), so the cut is worth about half its CPU time in wall time,
+12 minutes at the measured load. The same tests took 1.5 to 1.8 times as long
+in the loaded runs (their ``cpu=`` fields summed to 3,111 CPU seconds, and
+``top_acq_cap_timeout`` took 484 in the two-core run against 274 here), which
+puts the cut at about 18 to 21 minutes of two-core wall time there. A
+two-core run of ``.ci/run`` with these lines has not been made.
 
 Earlier measurements
 ~~~~~~~~~~~~~~~~~~~~
@@ -1816,7 +1865,9 @@ statistics tests. The second simulator ran every one of them in a half to a
 sixth of Verilator's CPU time. The other tests of the target were not run on
 this release. On the final tree the nine top-level lines that ``make test``
 runs on the second simulator, and ``loop_e1_bn_45``, passed there again
-before the CI runs below.
+before the CI runs below. The 22 counted top-level tests that moved there
+later (see Coverage) passed there too, each run once by the test runner with
+the second simulator's command.
 
 Open cases
 ----------
