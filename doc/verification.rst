@@ -961,8 +961,10 @@ than ``top_acq_timeout`` and ``top_acq_restart``, ``top_snapshot``,
 the trials with its counters (215 databases) and merged the databases as the
 coverage report does, once with all of them and once without the 22. The two
 merges gave the same hit lines and branches in every file and the same cover
-points, and ``make coverage`` on that run, with the 22 lines changed, printed
-the same figures as before: lines 98.1% (6,288/6,411), branches 96.2%
+points. The coverage report (the script that ``make coverage`` runs) then
+printed the same figures for every file on that run with the 22 lines
+changed, and again on a fresh run of the changed lines, in which all 215
+tests passed and 193 counted: lines 98.1% (6,288/6,411), branches 96.2%
 (4,882/5,074) and 26 of 26 cover points, with no exclusion.
 
 Note that a comparison of the databases point by point is not enough. Counted
