@@ -83,8 +83,11 @@ clean:
 include formal/formal.mk
 include tools/tools.mk
 
+# Two rows at a time on two or three cores. With the tests' builds in the
+# compiler cache a row's build is mostly single-threaded, so one row at a
+# time left one of two cores idle.
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants --jobs $(shell echo $$(( $(JOBS) < 2 ? 1 : $(JOBS) < 4 ? 2 : $(JOBS) / 2 )))
 
 # The coverage report reads the counters that the last make test left, and
 # runs make test first when there are none. It fails on a figure that cannot be

@@ -1266,7 +1266,8 @@ time for every two cores, and at most three at a time. They keep normal
 priority because they have time limits, and the tests run at nice 5. The
 mutants start when the tests have ended, so that each mutant's build finds the
 tests' build of the same testbench in the compiler cache, and ``make
-coverage`` runs beside them.
+coverage`` runs beside them. Two mutant rows run at a time on two or three
+cores, and one for every two cores on more.
 
 ``dv/bin/run_tests.py`` runs the builds and the simulations in one pool of
 ``--jobs`` cores, by default every core that the process may run on. A build
@@ -1507,8 +1508,19 @@ proofs in 5,896 s), so the cut is worth about half its CPU time in wall time,
 12 minutes at the measured load. The same tests took 1.5 to 1.8 times as long
 in the loaded runs (their ``cpu=`` fields summed to 3,111 CPU seconds, and
 ``top_acq_cap_timeout`` took 484 in the two-core run against 274 here), which
-puts the cut at about 18 to 21 minutes of two-core wall time there. A
-two-core run of ``.ci/run`` with these lines has not been made.
+puts the cut at about 18 to 21 minutes of two-core wall time there.
+
+``make mutants`` ran one row at a time on two cores. Once the compiler cache
+holds the tests' builds, a row's build is mostly single-threaded (Verilator
+itself, one changed file and the link), and its tests take one core, so one
+core was often idle. Pinned to two cores of the 8-core machine at the same
+load, with the same compiler cache copied for each run, ``dv/mutants/run.py``
+took 716 s with one row at a time and 416 s with two, with the same 62 kills,
+M06 and M88 equivalent and M14 and M21 waived. So two rows at a time on two
+cores save about 5 minutes of the mutant step. With both cuts the projected
+two-core run is about 23 to 26 minutes shorter than the 116 minutes above,
+before the new tests since then. A two-core run of ``.ci/run`` with these
+changes has not been made.
 
 Earlier measurements
 ~~~~~~~~~~~~~~~~~~~~
