@@ -72,13 +72,15 @@ module gnl_loop
   logic [   NUM_CH-1:0] ri_sweep_r;
   logic [   NUM_CH-1:0] ri_clear_r;
   logic [2**CFG_AW-1:0] ri_sweep_all;
+  logic [2**CFG_AW-1:0] ri_clear_all;
   logic [     CH_W-1:0] ri_first;
   logic                 ri_any;
   logic                 ri_first_keep;
 
-  // A dump's channel field can exceed NUM_CH - 1, so the sweep flag is read
-  // from a copy padded to every value of the index.
+  // A dump's channel field can exceed NUM_CH - 1, so the sweep and clear
+  // flags are read from copies padded to every value of the index.
   assign ri_sweep_all = (2 ** CFG_AW)'(ri_sweep_r);
+  assign ri_clear_all = (2 ** CFG_AW)'(ri_clear_r);
 
   // The full reinit of a channel is older than its keep reinit, so it runs first
   always_comb begin
@@ -272,7 +274,7 @@ module gnl_loop
       sweep_r <= ri_sweep_all[CFG_AW'(pick_ch)];
       // Only a reinit reads the clear flag, so it is indexed by the reinit
       // channel and stays off the paths from the request ports
-      clear_r <= ri_clear_r[CFG_AW'(ri_first)];
+      clear_r <= ri_clear_all[CFG_AW'(ri_first)];
       sc_r    <= i_sc;
       keep_r  <= (pick_task == T_REINIT) && ri_first_keep;
       keep_gen_r <= gen_top_all[CFG_AW'(pick_ch)];
