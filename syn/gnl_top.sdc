@@ -11,10 +11,13 @@ create_clock -name sample_clk -period $sample_period [get_ports i_sample_clk]
 # announces, and each is safe only while its paths are shorter than one core
 # period. The sample word read into smp_r must settle before the write pointer
 # that announces it, and a pointer must not reach the other side with more skew
-# than that, between its bits or against the request level ahead of it. So every
-# path between the clocks has that bound, with clock latency ignored.
-set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks sample_clk] $core_period
-set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks core_clk] $core_period
+# than that, between its bits or against the request level ahead of it.
+# The bound ignores clock latency and skew, and the reset handshake relies on a
+# change resolving at most one capture edge late. So every path between the
+# clocks is held to half a core period, and the other half is left for the skew
+# that the bound does not see.
+set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks sample_clk] [expr $core_period / 2]
+set_max_delay -ignore_clock_latency -from [get_clocks sample_clk] -to [get_clocks core_clk] [expr $core_period / 2]
 
 # No edge of one clock has a fixed place against the other, so hold is not checked between them
 set_false_path -hold -from [get_clocks core_clk] -to [get_clocks sample_clk]
