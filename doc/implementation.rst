@@ -8,44 +8,28 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-The figures come from several commits, because a unit is laid out and proved
-again only when its RTL, a package type that it uses or its constraints have
-changed. The table gives the commit of each set. The RTL is that of commit
-8f4e657, which mends the loop engine's first reinit after a core reset
-(gnl_loop) and the last-pass lane mask of acquisition (gnl_acq). Commit
-cc94158 is that RTL with the crossing bound of Clock crossings below, and
-commit 23051b9 changes only the hold margins of the layout configuration.
+The RTL is that of commit 8f4e657, which mends the loop engine's first
+reinit after a core reset (gnl_loop) and the last-pass lane mask of
+acquisition (gnl_acq). Commit dc4fea9 adds the half-period crossing bound of
+Clock crossings below, and every figure on this page but the gate-level
+acquisition search was measured at that commit, from one run of each target
+on four cores.
 
-=====================================  =====================================  ========
+=====================================  =====================================  ============================
 Figures                                Make target                            Commit
-=====================================  =====================================  ========
-Full-size synthesis, both builds       ``make synth``                         cc94158
-Whole-build proofs, both builds        ``make synth-eq-top``                  cc94158
-gnl_loop, gnl_acq layout               ``make pnr-<unit>``                    23051b9
-gnl_loop, gnl_acq proofs               ``make synth-eq-<unit>``               cc94158
-gnl_fe layout and proof                ``make pnr-gnl_fe``,                   b33149e
-                                       ``make synth-eq-gnl_fe``
-gnl_trk, gnl_time layout               ``make pnr-<unit>``                    67505b6
-gnl_trk, gnl_time proofs               ``make synth-eq-<unit>``               67505b6
-Layout of the other five units         ``make pnr-<unit>``                    1ed8f65
-Proofs of the other five units         ``make synth-eq-<unit>``               e7ba8ae
-Gate-level reset check                 ``make gates-synth``,                  cc94158
+=====================================  =====================================  ============================
+Layout of all ten units                ``make pnr``, ``make pnr-table``       dc4fea9
+Unit synthesis and proofs              ``make synth-eq``                      dc4fea9
+Full-size synthesis, both builds       ``make synth``                         dc4fea9
+Whole-build proofs, both builds        ``make synth-eq-top``                  dc4fea9
+Gate-level reset check                 ``make gates-synth``,                  dc4fea9
                                        ``make gates-reset``
-Acquisition search on gates            ``make gates-acq``                     b69d145
-=====================================  =====================================  ========
+Acquisition search on gates            ``make gates-acq``                     b69d145, not run on this RTL
+=====================================  =====================================  ============================
 
-The corrections of gnl_loop and gnl_acq came in with commit 8f4e657, and the
-constraints of both clocks changed at commit 08ec41f, so the full-size
-synthesis, the whole-build proofs, the gate-level reset check and the layouts
-and proofs of gnl_loop, gnl_acq and gnl_fe were run again. The RTL of gnl_fe
-and of every package type are the same at commit 8f4e657 as at commit b33149e,
-where gnl_fe was laid out and proved under the crossing bound. gnl_trk and
-gnl_time keep their figures from commit 67505b6, and the other five units
-theirs from release 1.1, because their RTL, the package types that they use
-and their constraints have not changed since. ``make gates-acq`` ran on the
-RTL of release 1.0 apart from three unused constants of the register package,
-and it was not repeated since, so the gate-level search has not run with the
-new lane mask.
+The RTL of commit b69d145 is that of release 1.0 apart from three unused
+constants of the register package, so the gate-level search has not run with
+the new lane mask.
 
 Constraints
 -----------
@@ -95,14 +79,16 @@ correct only while its paths are short:
   word and its request, with a margin of several edges.
 
 Every path from one clock to the other, in both directions, is therefore
-bounded to one core period (2,036 ps) with clock latency ignored
-(``set_max_delay -ignore_clock_latency``). Hold is not checked between the two
-clocks (``set_false_path -hold``), because no edge of one has a fixed place
-against the other. These two commands, written the same way in ``gnl_top.sdc``
-and ``gnl_fe.sdc``, are the only timing exceptions in the design. The timer
-checks the bound against the delay of the data path plus the capturing flop's
-setup time, without the clock uncertainty, which it does not apply to a delay
-limit.
+bounded to half a core period (1,018 ps) with clock latency ignored
+(``set_max_delay -ignore_clock_latency``). The bound does not see clock
+latency or skew, and the reset handshake relies on a change resolving at most
+one capture edge late, so the other half of the period is left for that skew.
+Hold is not checked between the two clocks (``set_false_path -hold``), because
+no edge of one has a fixed place against the other. These two commands,
+written the same way in ``gnl_top.sdc`` and ``gnl_fe.sdc``, are the only
+timing exceptions in the design. The timer checks the bound against the delay
+of the data path plus the capturing flop's setup time, without the clock
+uncertainty, which it does not apply to a delay limit.
 
 Synthesis, placement and repair take the bound like any other constraint,
 and the layout sign-off reports the worst slack of the crossing paths at each
@@ -110,8 +96,7 @@ corner on a line of its own. ``make pnr-gnl_fe`` fails when either line is
 missing or negative. The synthesis targets print the worst crossing path in
 each direction, timed with ideal clocks.
 
-The gnl_fe figures are from commit b33149e and those of the two builds from
-commit cc94158.
+The figures below are from commit dc4fea9.
 
 .. list-table::
    :header-rows: 1
@@ -120,55 +105,73 @@ commit cc94158.
      - Worst crossing slack (ps)
      - Make target
    * - gnl_fe layout, slow corner (WC)
-     - 1,733.8
-     - ``make pnr-gnl_fe``
+     - 649.8
+     - ``make pnr``
    * - gnl_fe layout, fast corner (BC)
-     - 1,892.5
-     - ``make pnr-gnl_fe``
+     - 844.4
+     - ``make pnr``
    * - gnl_fe synthesis, ideal clocks
-     - 1,755.2 sample to core, 1,845.7 core to sample
-     - ``make synth-eq-gnl_fe``
+     - 662.6 sample to core, 830.6 core to sample
+     - ``make synth-eq``
    * - Default build synthesis, ideal clocks
-     - 1,725.0 sample to core, 1,832.8 core to sample
-     - ``make synth-default``
+     - 710.1 sample to core, 824.0 core to sample
+     - ``make synth``
    * - L1-only build synthesis, ideal clocks
-     - 1,720.1 sample to core, 1,843.3 core to sample
-     - ``make synth-l1only``
+     - 709.5 sample to core, 820.7 core to sample
+     - ``make synth``
 
 The worst crossing path of the routed gnl_fe, at both corners, is the FIFO
 word into the sample register (``u_fifo.mem_r`` through the read multiplexer
-to ``smp_r``), 282 ps of data path at the slow corner. The worst path from
-the core clock is a read pointer bit into its first synchronizer flop
-(160 ps). In both builds the worst path from the core clock is the restart
-level of an AGC word handshake into its first synchronizer flop.
+to ``smp_r``), 350 ps of data path at the slow corner. The worst path from the
+core clock is the restart level of an AGC word handshake into its first
+synchronizer flop (155 ps and 848.9 ps of slack at the slow corner in
+``report_checks`` on the routed block of ``make pnr``). In both builds the
+worst path from the core clock is an AGC handshake level into its first
+synchronizer flop.
 
-Note that the bound covers the reset handshake's rule only just. Two levels
-changed at one edge are seen at most one edge apart while they arrive less
-than one period of the capturing clock apart, less the flop's setup and hold
-window. A request path of a full core period beside a short pointer path,
-plus the clock skew between the two launching and the two capturing flops,
-which the bound leaves out, would come close to that on the core side. The
-crossing paths as laid out are 282 ps at most, so the real margin is wide.
+Two levels changed at one edge are seen at most one edge apart while they
+arrive less than one period of the capturing clock apart, less the flop's
+setup and hold window. A request path at the bound beside a short pointer
+path leaves half a core period for the clock skew between the two launching
+and the two capturing flops. The crossing paths as laid out are 350 ps at
+most.
 
 To see that the flow honours the bound, we laid out gnl_fe again outside the
 repository from copies of ``gnl_fe.sdc`` with lower limits. With the
 sample-to-core limit at 250 ps, synthesis and repair shortened the FIFO word
 path, and the crossing lines read 20.5 ps (WC) and 137.9 ps (BC). At 120 ps
 the slow corner missed by 89.1 ps on that path, and ``make pnr-gnl_fe``
-failed. With both limits at half a core period (1,018 ps) every target was
-met, with crossing lines of 649.8 ps (WC) and 844.4 ps (BC), so a tighter
-bound would cost the layout nothing.
+failed.
 
-The synthesis estimate of gnl_fe on its own misses the clock by 75 ps under
-these constraints (``make synth-eq-gnl_fe``), on paths from the port
-``i_sample_rst_n`` to the first flops of the sample side's synchronizers. Those
-are sample-clock paths. The one to ``u_fifo.g_wr_ptr_sync[2]`` has 19,366 ps
-of slack in ``report_checks`` after synthesis and 19,285 ps at the slow corner
-after layout. The estimate gives each pin a
-single required time, and these pins also end crossing paths under the delay
-limit, which is the likely cause. With the clock groups used before, the same
-synthesis met the clock by 6 ps. The whole design, whose sample reset reaches
-these flops from its synchronizer, shows no such path.
+The synthesis estimate of gnl_fe on its own misses the clock by 76 ps
+(``make synth-eq``), on paths from the port ``i_sample_rst_n`` to the first
+flops of the sample side's synchronizers. Those are sample-clock paths. The
+one to ``u_fifo.g_wr_ptr_sync[2]`` has 19,367.7 ps of slack against the sample
+clock in ``report_checks`` on the synthesized netlist of ``make pnr``, and
+19,318.5 ps at the slow corner on the routed block. The same flop input also
+ends a crossing path from the read pointer, through the AND gate of the
+synchronous reset, with 846.7 ps of slack under the bound. The estimate gives
+each pin a single required time, and the trials below show that here it is set
+by the core-to-sample limit, to which the reset path is then held. They ran
+``make synth-unit UNIT=gnl_fe`` with copies of ``gnl_fe.sdc`` outside the
+repository.
+
+======================================================  ==============
+Change to the constraints                               Estimate (ps)
+======================================================  ==============
+None                                                    -76
+Input delay of ``i_sample_rst_n`` 1,000 ps, not 4,888   -75
+Both limits one core period                             -75
+Core-to-sample limit 10,000 ps                          +41
+Core-to-sample limit replaced by a false path           +2
+Clock groups instead of both limits                     +6
+======================================================  ==============
+
+The port's delay is referred to the sample clock, and moving it moves the
+start and the required time of the estimated path together. The figure is
+therefore the estimate's, not a fault of the constraints, which stay as they
+are. The whole design, whose sample reset reaches these flops from its
+synchronizer, shows no such path.
 
 Timing fixes
 ------------
@@ -213,9 +216,9 @@ RAM macros
 
 The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
 the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
-halo, take the least floorplan area. At commit cc94158 the default build
+halo, take the least floorplan area. At commit dc4fea9 the default build
 holds 114 macros with 64,222 square micrometres of macro area
-(``make synth-default``). On the earlier RTL where the choice was first
+(``make synth``). On the earlier RTL where the choice was first
 measured it gave 107 macros and 62,021 square micrometres, against 60 macros
 and 109,611 square micrometres with the earlier fixed choice. Most of the
 saving is the corner-turn RAM, whose 512 x 40 banks take four
@@ -259,14 +262,10 @@ Unit synthesis and equivalence
 
 Measured with ``make synth-eq`` at full size, which synthesizes each unit on
 its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
-the netlist equal to the unit's RTL. The rows of gnl_loop and gnl_acq are
-from commit cc94158 (``make synth-eq-gnl_loop``, ``make synth-eq-gnl_acq``,
-20 s and 15 s on four threads), the row of gnl_fe is from commit b33149e
-(``make synth-eq-gnl_fe``), the rows of gnl_trk and gnl_time are from commit
-67505b6 (``make synth-eq-gnl_trk``, ``make synth-eq-gnl_time``), and the
-others are from release 1.1. Area is in square micrometres and includes the
-RAM macros. Slack is the synthesis estimate after placement wires, clock tree
-and port buffers.
+the netlist equal to the unit's RTL. Every row is from commit dc4fea9, where
+the whole target took 143 s on four threads (from 2 s for gnl_dec to 31 s for
+gnl_time). Area is in square micrometres and includes the RAM macros. Slack is
+the synthesis estimate after placement wires, clock tree and port buffers.
 Synthesis trades spare time for area, so a met unit shows little slack.
 
 .. list-table::
@@ -279,10 +278,10 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - Slack (ps)
      - Equivalence
    * - gnl_fe
-     - 8,872
+     - 8,867
      - 2,024
-     - 1,262
-     - -75
+     - 1,266
+     - -76
      - equal
    * - gnl_imit
      - 16,298
@@ -333,7 +332,7 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - +8
      - equal
    * - gnl_time
-     - 61,419
+     - 61,826
      - 15,582
      - 11,789
      - +38
@@ -361,9 +360,9 @@ channel's enable bit, so the unit constraints left it only 20% of the period.
 Full-size synthesis
 -------------------
 
-Measured at commit cc94158 with ``make synth`` (``make synth-default`` and
+Measured at commit dc4fea9 with ``make synth`` (``make synth-default`` and
 ``make synth-l1only``) with the RAM wrappers mapped to the fakeram macros
-(``GNL_ASAP7_MACROS``). Each build took under 40 s on four threads.
+(``GNL_ASAP7_MACROS``). Each build took 36 s on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -375,34 +374,28 @@ Measured at commit cc94158 with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 351,855
+     - 351,511
      - 84,031
-     - 116,099
-     - +32
+     - 116,073
+     - +13
      - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 39 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 332,764
+     - 332,756
      - 83,818
-     - 107,502
-     - +18
+     - 107,534
+     - +21
      - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 35 fakeregfile_64x64
 
-In the default build the latest path runs through the measurement time base
-(``u_time.u_base.meas_period_r`` to ``meas_next_r``), and in the L1-only build
-through a notch filter of the L1 interference mitigation
-(``u_imit_l1.g_notch[1].u_notch.w_r`` to ``cx_r``). Neither unit changed. The
-same synthesis under the same constraints at commits ebc3c97 (default) and
-0e7ac2c (L1-only), on the RTL before the two corrections, gave 349,778 cells,
-83,961 registers and +10 ps (default) and 331,289 cells, 83,772 registers and
-+29 ps (L1-only), so the corrections add 2,077 and 1,475 cells, and the latest
-path of a whole build moves by tens of picoseconds with a change elsewhere in
-the design. The 100 macros of the L1-only build take 58,076 square
-micrometres.
+In both builds the latest path runs through a notch filter of the L1
+interference mitigation, from the product register to the output
+(``u_imit_l1.g_notch[0].u_notch.prod_r`` to ``out_re_r`` in the default build,
+``g_notch[1]`` in the L1-only build). The 100 macros of the L1-only build
+take 58,076 square micrometres.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. It ran at commit cc94158 (``make synth-eq-top-default``
-and ``make synth-eq-top-l1only``, about 165 s each on four threads). The macros
+RTL in one proof. It ran at commit dc4fea9 (``make synth-eq-top-default``
+and ``make synth-eq-top-l1only``, 182 s and 168 s on four threads). The macros
 (114 in the default build, 100 in the L1-only build) are compared at their
 pins. The proof runs with both clocks, so glitches on clocks and resets and
 the clock-domain crossings are not checked, and values the RTL leaves unknown
@@ -432,15 +425,9 @@ routed, the router leaves no DRC violation, setup and hold slack are not
 negative at either corner, and the routed netlist is proved equal to the RTL.
 gnl_fe, the one unit with both clocks, must also show the worst slack of its
 crossing paths at both corners, and it must not be negative.
-``make pnr-table`` prints the table below from the units' reports. The rows
-of gnl_loop and gnl_acq were laid out at commit 23051b9 with
-``make pnr-gnl_loop`` and ``make pnr-gnl_acq`` (124 s and 76 s on four
-threads) and printed with
-``make pnr-table PNR_UNITS="gnl_fe gnl_acq gnl_loop"``. The row of gnl_fe was
-laid out at commit b33149e with ``make pnr-gnl_fe`` (36 s). The rows of
-gnl_trk and gnl_time were laid out at commit 67505b6 with ``make pnr-gnl_trk``
-and ``make pnr-gnl_time``, and the other five rows are from release 1.1 (see
-the table of commits above).
+``make pnr-table`` prints the table below from the units' reports. Every row
+is from one run of ``make pnr`` at commit dc4fea9, which took 823 s on four
+threads (from 41 s for gnl_dec to 120 s for gnl_loop).
 
 .. list-table::
    :header-rows: 1
@@ -454,10 +441,10 @@ the table of commits above).
      - Equivalence
      - Macros
    * - gnl_fe
-     - 11,001
-     - 3,136
-     - 277 / 46
-     - 752 / 11
+     - 10,968
+     - 3,157
+     - 20 / 45
+     - 618 / 10
      - clean
      - equal
      - none
@@ -538,21 +525,24 @@ Cells are the standard cells after routing, fillers and taps left out, and the
 core area is in square micrometres. "Clean" means every net routed and no
 DRC violation left by the router.
 
-Every unit meets every target. gnl_loop has the least setup slack at the
-slow corner (22.1 ps, from the port ``i_seed_valid`` to the dump register
-``dump_r``), followed by gnl_time (51 ps, from the channel shadow's staging
-register to the response error flag ``u_chan.resp_err_r``) and gnl_imit
-(72 ps). The worst crossing path of gnl_fe meets its bound by 1,733.8 ps at
-the slow corner. The synthesis of gnl_loop at the layout size meets the clock
-by 3 ps by its estimate (39,998 cells), on a path from ``u_core.uop_r`` to
-``u_core.u_mul.pp_r``. The synthesis of gnl_acq at the layout size misses it
-by 12 ps by its estimate (19,577 cells), from ``ext_active_r`` to the lane
-phase ``u_lanes.phase_r``, where the RTL before the lane-mask correction met
-it by 5 ps. The routed gnl_acq meets the clock with 199.9 ps to spare at the
-slow corner. The least hold slack is 5 ps, in gnl_code and gnl_trk at the
-fast corner. In gnl_trk it is a flop-to-flop path between two stages of the
-datapath's control pipeline (``u_dp.ctl_r``) whose capture flop sits later on
-the clock tree than its launch flop.
+Every unit meets every target. gnl_fe has the least setup slack at the slow
+corner (20.2 ps, from the port ``i_cfg[95]`` to the accumulator
+``g_band[1].u_band.acc_q_r``), followed by gnl_loop (22.1 ps, from the port
+``i_seed_valid`` to the dump register ``dump_r``) and gnl_time (51 ps, from
+the channel shadow's staging register to the response error flag
+``u_chan.resp_err_r``). Under the one-period bound the routed gnl_fe kept
+277 ps of setup slack at the slow corner (commit b33149e). The worst crossing
+path of gnl_fe meets its bound by 649.8 ps at the slow corner. The synthesis
+of gnl_loop at the layout size meets the clock by 3 ps by its estimate (39,998
+cells), on a path from ``u_core.uop_r`` to ``u_core.u_mul.pp_r``. The
+synthesis of gnl_acq at the layout size misses it by 12 ps by its estimate
+(19,577 cells), from ``ext_active_r`` to the lane phase ``u_lanes.phase_r``,
+where the RTL before the lane-mask correction met it by 5 ps. The routed
+gnl_acq meets the clock with 199.9 ps to spare at the slow corner. The least
+hold slack is 5 ps, in gnl_code and gnl_trk at the fast corner. In gnl_trk it
+is a flop-to-flop path between two stages of the datapath's control pipeline
+(``u_dp.ctl_r``) whose capture flop sits later on the clock tree than its
+launch flop.
 
 The gnl_loop layout keeps 12 ps of hold margin before routing and the gnl_acq
 layout 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), where the
@@ -567,7 +557,7 @@ missed setup at the slow corner by 33.7 ps, from ``i_seed_valid`` to
 ``ho_r[134]`` through about twenty hold buffers (WC -33.7 / 55.6 ps,
 BC 239.7 / 13.2 ps, otherwise clean and equal). With 12 ps, given on the make
 command line (``make pnr-gnl_loop HOLD_SLACK_MARGIN_gnl_loop=12``), every
-target was met, and the run at commit 23051b9 gave the same figures. So a
+target was met, and the run at commit dc4fea9 gave the same figures. So a
 small change to gnl_loop can make its layout fail again on one side or the
 other.
 
@@ -582,7 +572,7 @@ placement more than on the RTL.
 
 Note that gnl_time still needs far more hold buffers than the other units:
 about 13,900 after clock tree synthesis and 8,900 more after global routing at
-commit 67505b6, against 11,500 and 2,400 in gnl_trk (release 1.1 took 13,300
+commit dc4fea9, against 11,500 and 2,400 in gnl_trk (release 1.1 took 13,300
 and 5,600 in gnl_time). The unit constraints launch an input 20 ps after an
 ideal clock edge, while the registers of gnl_time capture about 200 ps after
 that edge through the unit's own clock tree (190 to 220 ps at the slow corner
@@ -605,12 +595,12 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes on the netlist of commit cc94158 (351,855 cells, the
-figures of ``make synth-default``), where ``make gates-synth`` took 30 s and
+AGC words. It passes on the netlist of commit dc4fea9 (351,511 cells, the
+figures of ``make synth-default``), where ``make gates-synth`` took 34 s and
 the check about one second. A copy of the testbench outside the repository
-with the resets never asserted failed the same check on that netlist, with
-the control outputs unknown in all 400 cycles, so the check does see unknown
-values.
+with the resets never asserted failed the same check on the netlist of commit
+cc94158, with the control outputs unknown in all 400 cycles, so the check does
+see unknown values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist, from synthesis to
@@ -651,8 +641,8 @@ is signed off at full size. The full-size tracking unit would place
 fakeregfile_128x64 tiles, and the column placement was shown to route that
 macro only on the wrapper alone with two tiles.
 
-gnl_loop is under 40,000 cells at full size, so we tried it once at commit
-67505b6 with the layout-size flow
+gnl_loop is under 40,000 cells at full size, so we tried it once, on earlier
+RTL, with the layout-size flow
 (``make pnr-gnl_loop PNR_PARAMS_gnl_loop=``, 39,636 cells from synthesis,
 27 fakeram7_128x64 and 4 fakeregfile_128x64). It did not reach sign-off.
 The router left 69 violations, 46 of them at the pin edge of one
@@ -664,13 +654,12 @@ corner was 0.7 ps, from the reinit pending bits (``ri_pend_r``) to the
 hand-off register (``ho_r``), so before detailed routing every path met the
 clock, the multiplier add that misses the synthesis estimate included.
 
-The gate-level runs use the default build at full size. The L1-only netlist and the layout-size netlist
-were not simulated, and no netlist was simulated with timing. The full-size
-design is timed at the slow corner only, by the synthesis estimate.
+The gate-level runs use the default build at full size. The L1-only netlist
+and the layout-size netlist were not simulated, and no netlist was simulated
+with timing. The full-size design is timed at the slow corner only, by the
+synthesis estimate.
 
-gnl_imit, gnl_dec, gnl_code, gnl_dfft and gnl_det were not laid out or proved
-again in release 1.2, and gnl_trk and gnl_time not after commit 67505b6,
-because their RTL, the package types that they use and their constraints have
-not changed. ``make gates-acq`` was not run on the lane-mask correction of
-gnl_acq, whose acquisition search on gates dates from release 1.0. At full
-size the crossing paths are timed by synthesis alone, with ideal clocks.
+``make gates-acq`` was not run on this RTL, so the acquisition search on
+gates dates from release 1.0 and has not seen the lane-mask correction of
+gnl_acq. At full size the crossing paths are timed by synthesis alone, with
+ideal clocks.
