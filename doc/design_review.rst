@@ -906,7 +906,7 @@ Review of release 1.2
        arbitrarily long, and a layout that passed every check could lose,
        repeat or corrupt samples with no status bit to show it.
      - medium
-     - Every path between the clocks is bounded to one core period with
+     - Every path between the clocks is bounded to half a core period with
        clock latency ignored, hold between them is not checked, and the
        layout sign-off reports the crossing slack of each corner and fails
        without it (``doc/implementation.rst``, Constraints).
