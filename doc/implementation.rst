@@ -8,28 +8,32 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-The RTL is that of commit 8f4e657, which mends the loop engine's first
-reinit after a core reset (gnl_loop) and the last-pass lane mask of
-acquisition (gnl_acq). Commit dc4fea9 adds the half-period crossing bound of
-Clock crossings below, and every figure on this page but the gate-level
-acquisition search was measured at that commit, from one run of each target
-on four cores.
+The RTL is that of commit 49139f5. Commit dc4fea9 has the same RTL but for
+one read in gnl_loop, which 49139f5 takes from a copy of the reinit flags
+padded to every channel index, and the constraints are the same at both.
+Every figure on this page was measured at dc4fea9, from one run of each
+target on four cores. The targets that read gnl_loop ran again at 49139f5
+and gave the same figures, and the gate-level acquisition search ran there
+too.
 
-=====================================  =====================================  ============================
+=====================================  =====================================  =================
 Figures                                Make target                            Commit
-=====================================  =====================================  ============================
+=====================================  =====================================  =================
 Layout of all ten units                ``make pnr``, ``make pnr-table``       dc4fea9
+gnl_loop layout                        ``make pnr-gnl_loop``                  dc4fea9, 49139f5
 Unit synthesis and proofs              ``make synth-eq``                      dc4fea9
-Full-size synthesis, both builds       ``make synth``                         dc4fea9
-Whole-build proofs, both builds        ``make synth-eq-top``                  dc4fea9
-Gate-level reset check                 ``make gates-synth``,                  dc4fea9
+gnl_loop synthesis and proof           ``make synth-eq-gnl_loop``             dc4fea9, 49139f5
+Full-size synthesis, both builds       ``make synth``                         dc4fea9, 49139f5
+Whole-build proofs, both builds        ``make synth-eq-top``                  dc4fea9, 49139f5
+Gate-level reset check                 ``make gates-synth``,                  dc4fea9, 49139f5
                                        ``make gates-reset``
-Acquisition search on gates            ``make gates-acq``                     b69d145, not run on this RTL
-=====================================  =====================================  ============================
+Acquisition search on gates            ``make gates-acq``                     dc4fea9, 49139f5
+=====================================  =====================================  =================
 
-The RTL of commit b69d145 is that of release 1.0 apart from three unused
-constants of the register package, so the gate-level search has not run with
-the new lane mask.
+``make gates-acq`` passed at both commits, with the acquisition records of the
+netlist equal to those of the RTL and to the model (VERIFIED on bin 595,
+Doppler bin 2). On two cores the target took 27 minutes, 2,236 CPU seconds
+of them in the netlist's simulation.
 
 Constraints
 -----------
@@ -615,23 +619,24 @@ records of the two runs to be equal byte for byte, and then gives the RTL's
 trace and the netlist's records to the checker, which holds them to the
 transaction model's results.
 
-One run of the target at commit b69d145, with four simulator threads, at nice
-10 for its first 84 minutes and nice 5 after that, on the 8-core machine with
-a load average of 9 to 24 from other work, gave these results.
+One run of the target at commit dc4fea9, pinned to two cores of the 8-core
+machine with two simulator threads, gave these results.
 
 ==========================  ===================================================
 Step                        Result
 ==========================  ===================================================
 Shell check                 elaborates with the top testbench
-Synthesis                   340,074 cells, clock met by 42 ps (estimate)
-RTL run                     passed, 215 CPU s to build and 87 CPU s to run
-Netlist run                 passed, 874,784 samples in 119 minutes (5,974 CPU s)
+Synthesis                   351,511 cells, clock met by 13 ps (estimate)
+RTL run                     passed, 58 CPU s to run
+Netlist run                 passed, 862,320 samples in 26 minutes (2,236 CPU s)
 Stimulus and ring records   equal byte for byte (captured and verified records)
-Check                       no problem, peak at code bin 596, Doppler bin 2, as
-                            the double-precision model's
+Check                       no problem, peak at code bin 595, Doppler bin 2, as
+                            the model's
 ==========================  ===================================================
 
-The whole target took 120 minutes of wall time and passed.
+The whole target took 27 minutes of wall time and passed. At commit b69d145,
+on the RTL of release 1.0, it had taken 120 minutes on a more heavily loaded
+machine.
 
 What was not run
 ----------------
@@ -659,7 +664,5 @@ and the layout-size netlist were not simulated, and no netlist was simulated
 with timing. The full-size design is timed at the slow corner only, by the
 synthesis estimate.
 
-``make gates-acq`` was not run on this RTL, so the acquisition search on
-gates dates from release 1.0 and has not seen the lane-mask correction of
-gnl_acq. At full size the crossing paths are timed by synthesis alone, with
-ideal clocks.
+At full size the crossing paths are timed by synthesis alone, with ideal
+clocks.

@@ -176,19 +176,15 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Line and branch coverage, default build | 90% each | lines 98.1%, branches 96.2%, 26 of 26 cover points (the CI run of the final tree before `top_e1_move_split` counted again, with that test's database added; without it branches were 90.1%) | `make coverage` |
 | Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | all 21 tasks pass on the final RTL in CI, 845 CPU s (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent with eqy and M88 with a miter under the E1 code rate limit, M14 and M21 waived with reasons, on the final RTL in CI | `make mutants` |
-| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 350,048 cells +10 ps, L1-only 331,196 cells +39 ps (commit dcf7146) | `make synth` |
-| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four (gnl_loop at commit 57715d8 on the RTL of dcf7146, `make pnr-gnl_loop`; gnl_trk and gnl_time at 67505b6, gnl_fe at 5ba5e88, the others on release 1.1); least setup slack 38 ps (gnl_loop, slow corner), least hold slack 5 ps (gnl_code and gnl_trk, fast corner) | `make pnr`, `make pnr-table` |
-| Equivalence of the full-size netlists | proved | every unit and both whole builds (both builds and gnl_loop at commit dcf7146, `make synth-eq-top`, `make synth-eq-gnl_loop`; gnl_trk and gnl_time at 67505b6) | `make synth-eq`, `make synth-eq-top` |
-| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | the reset check passes at commit dcf7146; the search passed on the RTL of release 1.0 and was not repeated | `make gates-reset`, `make gates-acq` |
+| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 351,511 cells +13 ps, L1-only 332,756 cells +21 ps; paths between the clocks within their bound of half a core period by 709.5 ps or more (ideal clocks) | `make synth` |
+| Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 20.2 ps (gnl_fe, slow corner), least hold slack 5.2 ps (gnl_trk, fast corner); paths between the clocks of gnl_fe within their bound by 649.8 ps (slow corner) and 844.4 ps (fast corner) | `make pnr`, `make pnr-table` |
+| Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
+| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass (the search in 27 minutes on two cores, records equal to the RTL's and the model's) | `make gates-reset`, `make gates-acq` |
 
-The full-size synthesis, the whole-build proofs, the gate-level reset check
-and the proof of gnl_loop ran on the RTL of commit dcf7146, and the
-layout of gnl_loop at commit 57715d8, which only raises its hold margin.
-Commit dcf7146 changes only the loop multiplier against commit 67505b6,
-where gnl_trk and gnl_time were laid out and proved. gnl_fe keeps its
-figures from commit 5ba5e88 and the other six units theirs from release 1.1,
-because their RTL has not changed since (`doc/implementation.rst` names the
-commits). The layout
+Every implementation figure above was measured at commit dc4fea9, and the
+targets that read gnl_loop (its layout and proof, both full-size builds, their
+proofs and the gate-level runs) again at commit 49139f5, whose RTL differs
+only in one padded read of gnl_loop, with the same figures (`doc/implementation.rst`). The layout
 build is over 40,000 cells, so `make pnr` lays out each unit on its own from
 one configuration (`syn/pnr/config.mk`, `syn/pnr/units.mk`) and the unit
 constraints (`syn/gnl_unit.sdc`, `syn/gnl_fe.sdc`). The tools behind each
@@ -225,7 +221,7 @@ found by a probe or by reasoning.
 | E1 dumps missed in a row | The loop follows E1 symbol timing across up to three dumps missed in a row, from the quarter index. Four or more in a row cannot be seen there, so the position falls behind by whole code periods until the next start (loop specification, Missed dumps). |
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
-| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, and no netlist is simulated with timing. `make gates-acq` ran whole on the RTL of release 1.0 (120 minutes, records equal) and was not repeated on release 1.1. It is not in CI. The layout of gnl_loop signs off only with its own hold margin of 15 ps (`syn/pnr/config.mk`), because 10 ps left a hold miss of 4.2 ps at the fast corner and 20 ps a setup miss, so a small change to gnl_loop can make its layout fail again. After those runs the loop engine's micro-operation table gained the 23 entries of the E1 missed-dump step, and `make synth`, `make pnr-gnl_loop`, the equivalence runs and the gate-level checks were not run again on that RTL. |
+| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, no netlist is simulated with timing, and at full size the crossing paths are timed by synthesis alone. `make gates-acq` is not in CI. The layouts of gnl_loop and gnl_acq sign off only with their own hold margins of 12 and 20 ps (`syn/pnr/config.mk`). At 15 ps gnl_loop missed setup by 33.7 ps, and at 10 ps gnl_acq missed hold by 6.5 ps at the fast corner, so a small change to either can make its layout fail again. gnl_fe synthesized on its own (`make synth-eq`) shows an estimate of -76 ps under the crossing bound, on sample-clock paths from `i_sample_rst_n` that have over 19 ns of slack in the detailed timing after synthesis and layout. Its layout meets every check, and the trials behind that reading are in `doc/implementation.rst`. |
 | Search window range | `JOB_BINS` is not range-checked and no REFUSE cause covers it. A `start_bin` of 2,046 or more reaches the acquisition unreduced (a simulation assertion of gnl_acq fires), and a `bin_count` of 0 or above 2,046 gives passes that repeat bins or a last pass masked whole, with a floor of 0. Software must keep `start_bin` below 2,046 and `bin_count` from 1 to 2,046. Found by reading the acquisition RTL, not yet changed. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
