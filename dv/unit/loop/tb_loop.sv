@@ -346,10 +346,15 @@ module tb_loop
 
     // Random state words, as a RAM may hold after power-up
     power_up     = $test$plusargs("power_up");
+    // The macro build replaces the wrapper's own array, which the fill writes
     if (power_up) begin
+`ifdef GNL_ASAP7_MACROS
+      $fatal(1, "+power_up needs the RAM wrapper's own model, not the macros");
+`else
       foreach (dut.u_state_ram.g_model.mem[k]) begin
         dut.u_state_ram.g_model.mem[k] = {$urandom(), $urandom()};
       end
+`endif
     end
     wait_cycles(5);
     rst_n = 1'b1;
