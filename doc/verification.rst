@@ -1545,8 +1545,21 @@ took 716 s with one row at a time and 416 s with two, with the same 62 kills,
 M06 and M88 equivalent and M14 and M21 waived. So two rows at a time on two
 cores save about 5 minutes of the mutant step. With both cuts the projected
 two-core run is about 23 to 26 minutes shorter than the 116 minutes above,
-before the new tests since then. A two-core run of ``.ci/run`` with these
-changes has not been made.
+before the new tests since then.
+
+With both cuts and the eight tests of release 1.3, ``.ci/run`` ran on a
+fresh clone of commit 9f0df80 pinned with ``taskset -c 0,1`` to two cores of
+the 8-core machine. A second fresh-clone run, pinned to four other cores,
+ran beside it for its first 43 minutes, and the machine was otherwise quiet.
+The two-core run passed 325 checks with none failing in 3,767 s (63
+minutes): 257 tests with the two listed known failures in a test step of
+3,361 s (4,399 CPU seconds in the tests), coverage (lines 98.3%, branches
+96.6%, 26 of 26 cover points), 21 proofs in 610 s beside the tests (395 CPU
+seconds) and 66 mutant rows in 406 s, with a build folder of 1.6 GB at the
+end. The four-core run passed the same 325 checks in 2,105 s, with a test
+step of 1,701 s. So on two cores CI now keeps within the 90-minute budget,
+by 27 minutes on this machine. Part of the gain against the 116 minutes
+above is the lighter load, which we did not measure apart.
 
 Earlier measurements
 ~~~~~~~~~~~~~~~~~~~~

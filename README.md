@@ -139,10 +139,10 @@ packages and ccache and runs the CI set.
 The test command is `make test`. `.ci/run` runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and prints a
 closing line of passes and failures, and sizes itself to the cores it has.
-A fresh-clone run of `.ci/run` pinned to four cores of the 8-core machine
-passed 315 checks in 59 minutes, with a build folder of 1.5 GB at its end.
-Pinned to two cores it passed the same checks in 116 minutes, only just
-within CI's two-hour limit and over its 90-minute budget (`doc/verification.rst`, CI, and Known issues).
+A fresh-clone run of `.ci/run` on commit 9f0df80, pinned to two cores of the
+8-core machine, passed 325 checks with none failing in 63 minutes, with a
+build folder of 1.6 GB at its end. Pinned to four cores beside it, the same
+checks passed in 35 minutes (`doc/verification.rst`, CI).
 
 ## Measured results
 
@@ -173,8 +173,8 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | False verification of a noise-only peak, two of three 3 ms tests at alpha 2.5 | the closed form of the detection specification, 1.214e-3 | 1.203e-3 over 4,190,208 peaks (ratio 0.990); with 10%-duty pulses 0 of 8 peaks and no cell steady over 19 ms beyond noise | `make test` (`stats_acq_false_verify`, `stats_acq_false_pulse`) |
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
-| Line and branch coverage, default build | 90% each | lines 98.1%, branches 96.2%, 26 of 26 cover points (the CI run of the final tree before `top_e1_move_split` counted again, with that test's database added; without it branches were 90.1%) | `make coverage` |
-| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | all 21 tasks pass on the final RTL in CI, 845 CPU s (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
+| Line and branch coverage, default build | 90% each | lines 98.3%, branches 96.6%, 26 of 26 cover points (fresh-clone CI run of commit 9f0df80) | `make coverage` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | all 21 tasks pass on the final RTL in CI, 395 CPU s on two cores (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent with eqy and M88 with a miter under the E1 code rate limit, M14 and M21 waived with reasons, on the final RTL in CI | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 351,511 cells +13 ps, L1-only 332,756 cells +21 ps; paths between the clocks within their bound of half a core period by 709.5 ps or more (ideal clocks) | `make synth` |
 | Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 20.2 ps (gnl_fe, slow corner), least hold slack 5.2 ps (gnl_trk, fast corner); paths between the clocks of gnl_fe within their bound by 649.8 ps (slow corner) and 844.4 ps (fast corner) | `make pnr`, `make pnr-table` |
@@ -211,7 +211,6 @@ found by a probe or by reasoning.
 | Listed-bin verification | A verification test reads only the listed cell, so a peak split between code bins can be verified on its weaker side, which costs 2.5 to 6 dB in the worst case (detection specification, Signal loss in the tests). |
 | False verification | At the reset threshold of 2.5 a noise-only peak passes two of three tests with a probability of 1.21e-3 (1.20e-3 measured, `stats_acq_false_verify`), about 2.4e-3 for an absent PRN with two peaks tried. Such a hand-off cannot lock, so the confirmation window turns it into a false alarm after up to 2 s. |
 | Second simulator | `make test-sim2` ran only in part on release 1.2: 27 tests of `dv/top`, `dv/top/long` and `dv/unit/loop` passed, among them both seeding tests and five of the eight full-size tests, before it was stopped for CI time (the tree before the missed-dump step of the loop engine). The nine top-level tests that `make test` now runs on the second simulator passed there on the final tree. On release 1.0 every testbench outside the trials passed there (165 tests). Every top-level test warns once per clock at the first edge that a unique case of gnl_async_fifo matched no item while its synchronized resets are still unknown. |
-| CI on two cores | `.ci/run` from a fresh clone pinned to two cores of the 8-core machine (other work on the other six) passed in 116 minutes (6,968 s), only about four minutes within the two-hour limit and 26 over the 90-minute budget, on the tree before `top_e1_move_split` counted coverage again (about 2.5 minutes more), so a two-core CI machine that runs a little slower would miss the limit. Three rounds of cuts, the last with the second simulator for the tests without counters, took the tests and builds from 14,352 to 10,620 CPU s on this machine. Running more of the counted top-level tests on the second simulator, with coverage taken from the others, is the largest cut left. |
 | E1 tracking at 30 dB-Hz | One of the 12 runs of `track_e1_30dbhz` slips the carrier (the E1-B run at -274 Hz), in its third run as in its second. Its code error meets the target (0.0179 chip, 0.87 times the BOC(1,1) textbook). At 30 dB-Hz an E1 prompt loses 1.5 to 1.8 dB against the replica on the 4.092 Msps stream, and a channel with little code Doppler stays for seconds at a sample grid phase that loses up to 0.8 dB more, plus the requantizer's loss, so the PLL runs at its threshold. The bit-exact loop model carries only the average loss and slips in 1 of 480 runs (`loop_e1_slip_30`), so it under-predicts the RTL. The two configurations tried are in `doc/results_tracking.rst`. |
 | E1 lost lock | E1 has no pull-in and no acquisition. An E1 channel that loses lock holds its DLL on weak blocks and follows only the carrier aid, so its code drifts (0.57 chip after 10 s in one model run), and the host must restart it. |
 | E1 false moves and side peaks | At the recommended ±64/256 the move counter's mean false-move interval at 30 dB-Hz is about 43 minutes of lock per channel (loop specification), a computed figure. The escape and counter tests run at ±26/256 with the reset loop; the ±64/256 side-peak figures are computed only. The move tests at the top level use a move limit of 1. |
