@@ -649,8 +649,8 @@ Review of release 1.1
        to the run's build folder.
      - ``.ci/run`` pinned to two cores (``doc/verification.rst``, CI). With
        the E1 tests the pinned run had not ended after 165 minutes
-       (stopped at 95 of 245 tests), so the 90-minute budget is missed
-       and listed as a known issue.
+       (stopped at 95 of 245 tests). After further cuts the
+       pinned run of release 1.3 passed in 63 minutes.
    * - H4
      - The loop engine's table numbers its entries by hand, with every branch
        target an absolute address, so inserting the E1 program would renumber

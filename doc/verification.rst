@@ -1849,8 +1849,8 @@ to land the release. At the rate of its last ten minutes the test step would hav
 ended after about 210 minutes, and coverage and the mutants (about 1,000 s
 on two cores) would have come after it. So on two cores of this machine
 ``.ci/run`` takes well over the 90-minute budget and over the two-hour
-limit. The cuts of the two rounds above were not enough, and this
-stays a known issue.
+limit. The cuts of the two rounds above were not enough, and the two-core
+time was then listed as a known issue.
 
 The release tree (commit 998789d) also ran ``make test`` with six jobs on
 the same machine beside the pinned run: 245 tests, 243 passed and the two
