@@ -51,8 +51,12 @@ Search
 
 After the capture (if any) we pulse ``o_load_valid`` with the job's code and
 wait for ``i_load_done``. A search over bins [start_bin, start_bin +
-bin_count) takes passes = ceil(bin_count / NUM_LANES) passes (none if
-bin_count is 0). Pass p has
+bin_count) takes passes = ceil(min(bin_count, 2 CODE_CHIPS) / NUM_LANES)
+passes (none if bin_count is 0). Every start_bin that JOB_BINS can hold is
+taken modulo 2 CODE_CHIPS, so on L1 a start_bin of 3,996 searches the same
+bins as 1,950. A bin_count of 2 CODE_CHIPS or more searches every bin once,
+as 2 CODE_CHIPS does, and the mask of the last pass (see Evaluation) drops
+its lanes whose place in the window is 2 CODE_CHIPS or more. Pass p has
 
 - start_bin = (start_bin + p x NUM_LANES) mod 2 CODE_CHIPS,
 - nc_ms = the job's nc_ms, snap_ms = 0, the job's centre_rate,
@@ -62,7 +66,15 @@ bin_count is 0). Pass p has
 Passes are offered as soon as gnl_acq takes them (it holds two), so they run
 back to back. When ``o_fl_valid`` has come for every pass (the last
 millisecond of each is accumulated) we pulse ``o_flush``, and the search ends
-when the flush's evaluation has been processed.
+when the flush's evaluation has been processed. A search without passes sends
+no flush and ends at once. Its peak list stays empty, so the dwell has no
+peak to verify and ends like a dwell whose peaks all failed their tests, with
+zero crossings, tests and peaks_verified.
+
+The start bin is reduced by a subtraction of 2 CODE_CHIPS x 2^k where it
+fits, for k = 4 down to 0, one step per cycle from the start of each dwell.
+The dwell's first pass is offered once the five steps are done, which can
+delay it by up to five cycles.
 
 The evaluation needs each pass's start bin, lane offset and test Doppler bin
 when its cells arrive, so we keep them in a queue of four from issue until the
@@ -205,7 +217,9 @@ Verification
 
 Peaks are verified strongest first (the largest value, the lowest slot on a
 tie), each at most once, and at most ``verify_peaks`` per dwell. The record's
-floor and threshold are those of the first peak picked.
+floor and threshold are those of the first peak picked. Each pick scans the
+four slots afresh, one per cycle, both when the search ends (with or without
+passes) and when a peak fails its tests.
 
 For a picked peak we run A = ``a_tests`` tests of V = ``v_ms`` milliseconds.
 Test t (from 0) is a pass with nc_ms = V, last_pass clear, and a start bin
