@@ -1,8 +1,10 @@
 // Pass issue and pass bookkeeping of gnl_det.
 // We form each search or test pass for gnl_acq and count the passes issued,
 // read, accumulated and evaluated, so the sequencer knows when to capture,
-// flush and move on. A search pass longer than the snapshot is issued in
-// segments of 20 ms, each read from a capture of its own.
+// flush and move on. The job's start bin is reduced modulo 2 CODE_CHIPS by a
+// few compare-and-subtract steps at the start of each dwell, and a search pass
+// longer than the snapshot is issued in segments of 20 ms, each read from a
+// capture of its own.
 module gnl_det_pass
   import gnl_pkg::*;
 #(
@@ -45,6 +47,19 @@ module gnl_det_pass
 );
 
   localparam int unsigned CODE_BINS = 2 * CODE_CHIPS;
+  localparam int unsigned MAX_PASSES = (CODE_BINS + NUM_LANES - 1) / NUM_LANES;
+
+  // Subtractions of CODE_BINS << k that reduce any start bin, five on L1
+  localparam int unsigned REDUCE_STEPS = $clog2(((1 << BIN_W) + CODE_BINS - 1) / CODE_BINS);
+  localparam int unsigned STEP_W = $clog2(REDUCE_STEPS + 1);
+
+  // Build limits
+  if (MAX_PASSES >= (1 << PASS_W)) begin : g_bad_passes
+    $error("gnl_det_pass: a full search needs more passes than PASS_W counts");
+  end
+  if (NUM_LANES > CODE_BINS) begin : g_bad_lanes
+    $error("gnl_det_pass: a pass must not cover more than 2 CODE_CHIPS bins");
+  end
 
   logic [PASS_W-1:0] passes_r;
   logic [PASS_W-1:0] issued_r;
@@ -54,7 +69,15 @@ module gnl_det_pass
   logic [ BIN_W-1:0] next_start_r;
   logic [ BIN_W-1:0] offset_r;
   logic              pass_fire;
+  logic [   BIN_W:0] rounded_bins;
   logic [PASS_W-1:0] pass_count;
+  logic              search_offer;
+
+  // Start bin reduction
+  logic              reducing_r;
+  logic [STEP_W-1:0] reduce_step_r;
+  logic [ BIN_W-1:0] reduce_subtrahend;
+  logic [   BIN_W:0] reduce_diff;
 
   // Segments of a search pass longer than the snapshot
   logic [PASS_W-1:0] search_pass_r;
@@ -63,7 +86,14 @@ module gnl_det_pass
   logic [       6:0] segment_left;
   logic              segment_more;
 
-  assign pass_count = PASS_W'((i_job.bin_count + BIN_W'(NUM_LANES - 1)) >> LANE_W);
+  // A window of 2 CODE_CHIPS bins or more takes the passes of a full search
+  assign rounded_bins = {1'b0, i_job.bin_count} + (BIN_W + 1)'(NUM_LANES - 1);
+  assign pass_count = (32'(i_job.bin_count) >= CODE_BINS) ? PASS_W'(MAX_PASSES)
+                                                          : PASS_W'(rounded_bins >> LANE_W);
+
+  assign reduce_subtrahend = BIN_W'(CODE_BINS << reduce_step_r);
+  assign reduce_diff = {1'b0, next_start_r} - {1'b0, reduce_subtrahend};
+
   assign segment_left = i_job.nc_ms - segment_ms_r;
   assign segment_more = segment_left > 7'(SNAP_MS);
 
@@ -86,6 +116,8 @@ module gnl_det_pass
   endfunction
 
   assign pass_fire = o_pass_valid && i_pass_ready;
+  assign search_offer = i_searching && !reducing_r && search_pass_r < passes_r && !i_hold
+                        && !segment_capture_r && (i_pd_room || segment_ms_r != '0);
 
   always_comb begin
     o_pass_valid       = 1'b0;
@@ -96,8 +128,7 @@ module gnl_det_pass
     o_pass.nc_ms       = i_job.nc_ms;
     o_pass.centre_rate = i_job.centre_rate;
     o_pass.pass        = PASS_W'(issued_r);
-    if (i_searching && search_pass_r < passes_r && !i_hold && !segment_capture_r
-        && (i_pd_room || segment_ms_r != '0)) begin
+    if (search_offer) begin
       o_pass_valid         = 1'b1;
       o_pass.start_bin     = next_start_r;
       o_pass.nc_ms         = segment_more ? 7'(SNAP_MS) : segment_left;
@@ -132,6 +163,8 @@ module gnl_det_pass
       search_pass_r     <= '0;
       segment_ms_r      <= '0;
       segment_capture_r <= 1'b0;
+      reducing_r        <= 1'b0;
+      reduce_step_r     <= '0;
     end else begin
       if (pass_fire) begin
         issued_r <= issued_r + PASS_W'(1);
@@ -148,6 +181,19 @@ module gnl_det_pass
           segment_capture_r <= segment_ms_r != '0 && search_pass_r + PASS_W'(1) < passes_r;
         end
       end
+
+      // One reduction step per cycle, subtracting where it fits
+      if (reducing_r) begin
+        if (!reduce_diff[BIN_W]) begin
+          next_start_r <= reduce_diff[BIN_W-1:0];
+        end
+        if (reduce_step_r == '0) begin
+          reducing_r <= 1'b0;
+        end else begin
+          reduce_step_r <= reduce_step_r - STEP_W'(1);
+        end
+      end
+
       if (i_pass_done) begin
         done_r <= done_r + PASS_W'(1);
       end
@@ -175,6 +221,8 @@ module gnl_det_pass
         search_pass_r     <= '0;
         segment_ms_r      <= '0;
         segment_capture_r <= 1'b0;
+        reducing_r        <= 1'b1;
+        reduce_step_r     <= STEP_W'(REDUCE_STEPS - 1);
       end
       if (i_test_init) begin
         issued_r      <= '0;
@@ -198,6 +246,13 @@ module gnl_det_pass
   a_pass_not_in_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pass_valid |-> !i_dwell_init && !i_test_init && !i_abort);
+
+  a_search_start_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    search_offer |-> 32'(o_pass.start_bin) < CODE_BINS);
+
+  a_pass_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passes_r) <= MAX_PASSES);
 `endif
 
 endmodule
