@@ -454,10 +454,12 @@ module gnl_det
           end
         end
 
-        // Search passes, then a flush once the last pass is accumulated
+        // Search passes, then a flush once the last pass is accumulated. A search
+        // without passes goes through ST_SEARCH_END as well, because search_end is
+        // what restarts the pick scan.
         ST_SEARCH: begin
           if (no_passes) begin
-            state_r <= ST_PICK;
+            state_r <= ST_SEARCH_END;
           end else if (segment_capture) begin
             // Capture for the next segment
             cap_next_r <= CAP_TO_SEGMENT;
@@ -639,6 +641,11 @@ module gnl_det
 
   a_cap_only_between_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_start |-> passes_read);
+
+  // Picks start from a restarted scan
+  a_pick_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != ST_PICK && !search_end && !(test_end && !peak_verified) |=> state_r != ST_PICK);
 
   // Capture wait bound. The record waits for the evaluation's 20-cycle delay
   // line to drain after the clear.

@@ -262,6 +262,10 @@ module gnl_det_ver
   a_pick_untried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pick_take |-> i_peak_valid[pick_r] && !tried_r[pick_r]);
+
+  a_pick_fresh_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_picking ##1 i_picking |-> scan_r == '0 && !pick_found_r);
 `endif
 
 endmodule
