@@ -102,6 +102,26 @@ class PassResult:
         self.sat_words = sat_words
 
 
+def lane_power(re, im):
+    xr, xi = fft.fft64(list(re) + [0] * 33, list(im) + [0] * 33)
+    return fft.magnitude(xr, xi)
+
+
+# Jobs that search one snapshot again read the same milliseconds, so the powers of a
+# stream that names its source are kept by bin and millisecond
+POWER_CACHE = {}
+
+
+def bin_power(partial_fn, bin_, m_abs):
+    source = getattr(partial_fn, "source", None)
+    if source is None:
+        return lane_power(*partial_fn(bin_, m_abs))
+    key = (source, bin_, m_abs)
+    if key not in POWER_CACHE:
+        POWER_CACHE[key] = lane_power(*partial_fn(bin_, m_abs))
+    return POWER_CACHE[key]
+
+
 def accumulate(partial_fn, lanes, bins, start, nc, snap_base, cells=None):
     """Add nc milliseconds from snap_base to the NC cells, or start them when cells is None.
     partial_fn(bin, m_abs) gives (re[31], im[31]), or partial_fn(None, (start, nc, snap_base))
@@ -117,10 +137,9 @@ def accumulate(partial_fn, lanes, bins, start, nc, snap_base, cells=None):
             b = (start + lane) % bins
             if whole:
                 re, im = all_re[ms][lane], all_im[ms][lane]
+                mag = lane_power(re, im)
             else:
-                re, im = partial_fn(b, snap_base + ms)
-            xr, xi = fft.fft64(list(re) + [0] * 33, list(im) + [0] * 33)
-            mag = fft.magnitude(xr, xi)
+                mag = bin_power(partial_fn, b, snap_base + ms)
             cells[lane] = mag if new else fft.nc_add(cells[lane], mag)
     return cells
 
@@ -175,6 +194,7 @@ def make_partials(sig_bin, sig_amp, sig_k, seed, bins):
             re.append(max(-512, min(511, (h & 63) - 32 + tone[0][n])))
             im.append(max(-512, min(511, ((h >> 6) & 63) - 32 + tone[1][n])))
         return re, im
+    partial.source = (sig_bin, sig_amp, sig_k, seed, bins)
     return partial, full, half
 
 
@@ -253,15 +273,17 @@ class DetModel:
             plist = PeakList()
             crossings = 0
             saturated = False
-            passes = (job["bin_count"] + lanes - 1) // lanes
+            # a window past 2 CODE_CHIPS bins searches every bin once
+            first_bin = job["start_bin"] % bins
+            passes = (min(job["bin_count"], bins) + lanes - 1) // lanes
             seg_lengths = segments(job["nc_ms"])
             for p in range(passes):
-                start = (job["start_bin"] + p * lanes) % bins
+                start = (first_bin + p * lanes) % bins
                 if job["parity_at"] == p:
                     self.pass_log.append((start, job["nc_ms"], 0, 0, 0))
                     # the stand-in correlator has already taken the next pass into its queue
                     if p + 1 < passes:
-                        self.pass_log.append(((job["start_bin"] + (p + 1) * lanes) % bins, job["nc_ms"], 0, 0, 0))
+                        self.pass_log.append(((first_bin + (p + 1) * lanes) % bins, job["nc_ms"], 0, 0, 0))
                     self.snap_valid = False
                     rec.update(status=ACQ_ABORT_PARITY, peaks=[(0, 0, 0)] * 4, floor=0, threshold=0,
                                crossings=0, tests_run=0, tests_passed=0, peaks_verified=0)

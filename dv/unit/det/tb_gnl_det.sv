@@ -1,9 +1,11 @@
 // Detection and FFT against the model, with a stand-in correlator that plays
 // hashed noise and a tone into the FFT
-module tb_gnl_det;
+module tb_gnl_det
   import gnl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8
+);
 
-  localparam int unsigned NUM_LANES  = 8;
   localparam int unsigned CODE_CHIPS = 1023;
   localparam int unsigned LANE_W     = $clog2(NUM_LANES);
   localparam int unsigned CODE_BINS  = 2 * CODE_CHIPS;
@@ -221,6 +223,8 @@ module tb_gnl_det;
     if (pass_valid && pass_ready) begin
       $fwrite(fout, "pass %0d %0d %0d %0d %0d\n", pass.start_bin, pass.nc_ms, pass.snap_ms, pass.resume,
               pass.more_segments);
+      // gnl_acq takes start bins below 2 CODE_CHIPS only
+      if (int'(pass.start_bin) >= CODE_BINS) $error("pass start bin %0d out of range", pass.start_bin);
     end
   end
 
