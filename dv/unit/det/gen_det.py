@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import random
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -148,14 +149,111 @@ JOBS_TIMEOUT = [
 ]
 
 
+BINS = 2 * CODE_CHIPS
+START_TOP = (1 << 15) - 1
+
+
+def without_entry(rec):
+    return {f: v for f, v in rec.items() if f not in ("job", "tag")}
+
+
+def jobs_start(lanes):
+    """Pairs of searches on one snapshot, the second from a start bin 2,046 k higher. The first job of
+    each pair finds its peak, and the second must give the same record and hand-off."""
+    rng = random.Random(2046)
+    firsts = [
+        # five passes inside the code, drifted tests and a hand-off
+        job(start_bin=700, bin_count=4 * lanes + 8, sig_bin=702 + 3 * lanes, sig_k=12, centre_rate=2000000,
+            handoff_en=1, handoff_ch=11, seed=91),
+        # a window that wraps at bin 0, the signal on its wrapped lanes
+        job(start_bin=2043, bin_count=2 * lanes, sig_bin=5, sig_k=50, seed=93),
+        # the largest start JOB_BINS holds, which reduces to bin 31
+        job(start_bin=START_TOP % BINS, bin_count=2 * lanes, sig_bin=START_TOP % BINS + lanes + 2, sig_k=7,
+            seed=95),
+        # every bin from 1,990 at NC = 1, so the last pass masks its lanes past 2,045
+        job(start_bin=1990, bin_count=BINS, nc_ms=1, v_ms=1, sig_bin=2017, sig_amp=60, sig_k=20,
+            handoff_en=1, handoff_ch=1, seed=97),
+    ]
+    jobs = []
+    for n, first in enumerate(firsts):
+        start = first["start_bin"]
+        wide = START_TOP if start == START_TOP % BINS else start + BINS * rng.randint(1, 15)
+        jobs.append(dict(first, index=2 * n % 8, tag=0x701 + 2 * n, new_capture=1))
+        jobs.append(dict(first, index=(2 * n + 1) % 8, tag=0x702 + 2 * n, start_bin=wide))
+    return jobs
+
+
+def jobs_zero():
+    """Searches over no bins, each after a verified search, so the last pick scan ended on a peak."""
+    found = dict(start_bin=300, bin_count=24, sig_bin=310, sig_k=9, handoff_en=1, handoff_ch=2, seed=101)
+    return [
+        job(index=0, tag=0x801, new_capture=1, **found),
+        # one attempt, on the same snapshot, hand-off enabled
+        job(index=1, tag=0x802, start_bin=300, bin_count=0, handoff_en=1, handoff_ch=2, seed=101),
+        job(index=2, tag=0x803, **found),
+        # three attempts, so two re-dwells on captures of their own
+        job(index=3, tag=0x804, start_bin=300, bin_count=0, attempts=3, seed=101),
+        job(index=4, tag=0x805, new_capture=1, start_bin=1200, bin_count=16, sig_bin=1207, sig_k=40, seed=103),
+        # two attempts from a start bin past the code, capturing first
+        job(index=5, tag=0x806, new_capture=1, start_bin=1200 + 4 * BINS, bin_count=0, attempts=2, seed=103),
+        job(index=6, tag=0x807, start_bin=1200, bin_count=16, sig_bin=1207, sig_k=40, seed=103),
+    ]
+
+
+def jobs_full_count():
+    """Searches of every bin with bin_count from 2 CODE_CHIPS up to the largest JOB_BINS holds, each
+    the same as bin_count 2 CODE_CHIPS from its start, all on one snapshot."""
+    counts = [BINS, BINS + 1, 2100] + list(range(32641, START_TOP + 1))
+    starts = [1000, 2045, 0, 1990]
+    jobs = []
+    for n, count in enumerate(counts):
+        start = starts[n % len(starts)]
+        jobs.append(job(index=n % 8, tag=0x900 + n, start_bin=start, bin_count=count, nc_ms=1, v_ms=1,
+                        sig_bin=1500, sig_amp=60, sig_k=33, handoff_en=int(start in (1000, 0)), handoff_ch=5,
+                        new_capture=int(n == 0), seed=107))
+    return jobs
+
+
+def self_check(name, jobs, results):
+    """Stop on a set whose jobs miss what they are meant to show in the model."""
+    if name == "start":
+        for n in range(0, len(jobs), 2):
+            (rec_a, ho_a), (rec_b, ho_b) = results[n], results[n + 1]
+            assert rec_a["status"] == model.ACQ_VERIFIED, f"start pair {n // 2}: no peak verified"
+            assert without_entry(rec_a) == without_entry(rec_b), f"start pair {n // 2}: records differ"
+            assert (ho_a is None) == (ho_b is None)
+            if ho_a:
+                assert dict(ho_a, job=0) == dict(ho_b, job=0), f"start pair {n // 2}: hand-offs differ"
+    if name == "zero":
+        for n, j in enumerate(jobs):
+            rec = results[n][0]
+            if j["bin_count"] == 0:
+                assert results[n - 1][0]["status"] == model.ACQ_VERIFIED, f"zero job {n}: no verified job before"
+                assert rec["status"] == model.ACQ_NOT_FOUND and results[n][1] is None
+                assert rec["peaks"] == [(0, 0, 0)] * 4 and rec["crossings"] == rec["tests_run"] == 0
+                assert rec["attempt"] == j["attempts"] - 1
+    if name == "full":
+        first = {}
+        for n, j in enumerate(jobs):
+            key = j["start_bin"]
+            rec = without_entry(results[n][0])
+            first.setdefault(key, rec)
+            assert rec == first[key], f"full job {n}: record differs from bin_count {BINS}"
+            assert rec["status"] == model.ACQ_VERIFIED, f"full job {n}: no peak verified"
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--set", choices=("base", "nc1", "segments", "abort", "sat", "timeout"), default="base")
+    parser.add_argument("--set", choices=("base", "nc1", "segments", "abort", "sat", "timeout", "start", "zero",
+                                          "full"), default="base")
     parser.add_argument("--core-ms", type=int, default=491040, help="CORE_MS_CYCLES of the build")
+    parser.add_argument("--lanes", type=int, default=LANES, help="NUM_LANES of the build")
     args = parser.parse_args()
     jobs = {"base": JOBS, "nc1": JOBS_NC1, "segments": JOBS_SEG, "abort": JOBS_ABORT, "sat": JOBS_SAT,
-            "timeout": JOBS_TIMEOUT}[args.set]
-    det = model.DetModel(LANES, CODE_CHIPS)
+            "timeout": JOBS_TIMEOUT, "start": jobs_start(args.lanes), "zero": jobs_zero(),
+            "full": jobs_full_count()}[args.set]
+    det = model.DetModel(args.lanes, CODE_CHIPS)
+    results = []
     with open("det_jobs.txt", "w") as fj, open("det_expect.txt", "w") as fe:
         fj.write(f"{len(jobs)}\n")
         for j in jobs:
@@ -164,6 +262,7 @@ def main():
             fj.write(" ".join(str(v) for v in values) + "\n")
             starts_with_capture = j["kind"] == 1 or not det.snap_valid or j["new_capture"] or j["force_capture"]
             rec, ho = det.run_job(j)
+            results.append((rec, ho))
             # the testbench counts from acceptance for a held writer, else from the stalled o_cap_start
             if j["cap_stall"] < 0:
                 fe.write("timeout %d %d %d\n" % model.timeout_window(args.core_ms, 1))
@@ -179,6 +278,7 @@ def main():
             for start, nc, snap_ms, resume, more in det.pass_log:
                 fe.write(f"pass {start} {nc} {snap_ms} {resume} {more}\n")
             det.pass_log = []
+    self_check(args.set, jobs, results)
     return 0
 
 
