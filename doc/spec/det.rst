@@ -571,6 +571,25 @@ Verification
        NC = 40 dwell whose signal bin and both neighbours saturate so equal
        peaks meet in the list, saturated 20 ms tests, and two peaks of seven
        tests each so the test counts stop at 7.
+   * - det_model_start_mod, det_model_start_mod_l128
+     - At 8 and 128 lanes, four pairs of searches. Each pair searches a new
+       capture from bin s and then the same snapshot from s + 2,046 k, with
+       k drawn from 1 to 15: five passes with drift and a hand-off, a window
+       that wraps at bin 0 from 2,043, start 31 against 32,767, and a full
+       window from 1,990. The model gives both searches of a pair the same
+       record apart from tag, entry and cycles, and the stand-in fails any
+       pass whose start bin is 2,046 or more.
+   * - det_model_no_bins, det_model_no_bins_l128
+     - At 8 and 128 lanes, a job with bin_count 0 after each of three
+       verified searches with hand-off: one attempt with hand-off enabled,
+       three attempts, and a new capture from a start past 2,046 with two
+       attempts. Each must end ACQ_NOT_FOUND with empty slots, zero counts
+       and no hand-off, and the next search must match the model.
+   * - det_model_full_count, det_model_full_count_l128
+     - At 8 and 128 lanes at NC = 1 on one snapshot, 130 jobs with
+       bin_count 2,046, 2,047, 2,100 and every value from 32,641 to 32,767,
+       from four starts. Each must give the record of the 2,046-bin search
+       from its start.
    * - acqh_l128_full
      - gnl_code, gnl_acq, gnl_dfft and gnl_det at 128 lanes, full-range 10 ms
        search of a simulated C/A PRN at 47 dB-Hz. Checks the peak against the
