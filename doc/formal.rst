@@ -7,7 +7,8 @@ All five are proved unbounded. The FIFO property is proved at 4 entries,
 in CI under the product's clock ratio and, in a longer run outside CI, with
 both clocks free (below). The job-queue bound holds with the samples stopped
 as well. A sixth proof covers the word synchronizer, whose restart after a
-reset is easy to get wrong in the same way as the FIFO's.
+reset is easy to get wrong in the same way as the FIFO's, and a seventh the
+search passes of the detection unit at 8 lanes and the L1 code length.
 Each proof lives in its own folder under formal/ with a .sby file and a
 harness module that instantiates the unit, constrains its inputs and holds
 the assertions. The RTL is read with read_slang and SYNTHESIS defined, so
@@ -665,13 +666,115 @@ without waiting for its echo (the restart bound then fails, because a fast
 side can toggle the beat twice between two edges of the other side). The
 handshake before the restart was added fails a_word_settled.
 
+Search passes of the detection unit (det_pass)
+----------------------------------------------
+
+gnl_det_pass runs with NUM_LANES = 8 and CODE_CHIPS = 1,023, so a full
+search takes 256 passes and the job's start_bin and bin_count range over all
+15 bits. We keep the L1 code length because the number of reduction steps
+follows from it and from BIN_W (five here, as in the product), and the proof
+is quick at that size. gnl_det is replaced by free inputs under the rules
+that its sequencer keeps:
+
+* at most one of i_dwell_init, i_test_init and i_abort is high in a cycle,
+* i_searching is high only between a dwell start and the next test start or
+  abort, and i_test_issue only after a test start, never in a cycle with one
+  of those strobes,
+* the job's start_bin, bin_count and nc_ms hold from the cycle of
+  i_dwell_init to the end of the search. The search ends with the next strobe
+  or with a free harness input (i_search_end), after which i_searching stays
+  low until the next dwell, so the job may change between two dwells.
+
+Everything else is free: i_hold, i_pd_room, i_pass_ready, the counting
+strobes, the test inputs and the other job fields. An nc_ms above 20 splits
+each pass into segments, and a pass counts as taken at its last segment. We
+say that the search runs with the channel free in a cycle where i_searching
+and i_pd_room are high and i_hold and o_segment_capture are low. The
+properties below hold for every search pass offered (o_pass_valid with
+i_searching), with N = ceil(min(bin_count, 2 CODE_CHIPS) / NUM_LANES).
+
+============================  =================================================================
+Assertion                     Meaning
+============================  =================================================================
+a_start_range                 The pass starts below 2 CODE_CHIPS
+a_start_bin                   Pass p starts at (start_bin + p x NUM_LANES) mod 2 CODE_CHIPS,
+                              where p is its own pass number
+a_pass_number                 The pass number is the count of passes taken in the dwell
+a_pass_count                  No pass is offered once N have been taken, so none for a
+                              bin_count of 0
+a_last_pass                   last_pass is set on pass N - 1 and on no other
+a_first_pass                  If the search has run with the channel free since the dwell
+                              start and N > 0, the first pass is offered 6 cycles after
+                              i_dwell_init at the latest
+a_pass_offered                From the sixth cycle on, a pass is offered in every cycle that
+                              the search runs with the channel free, until N are taken
+c_first_due                   Cover: a first pass offered exactly 6 cycles after i_dwell_init,
+                              the search having run with the channel free since the start
+c_reduced_last                Cover: the last of two passes of a start_bin of 15 x 2,046 or
+                              more
+c_reduced_wrap                Cover: a reduced start bin whose second pass wraps to bin 0 to 7
+c_clipped                     Cover: the second pass of a bin_count of 32,767 (256 passes)
+c_segment                     Cover: the last segment of a split last pass
+============================  =================================================================
+
+Together these say that a search which runs to its end takes exactly N
+passes, numbered from 0 in order, each starting where the specification puts
+it. The six cycles are the one cycle that a pass would wait without the
+reduction and the five that the specification allows it. c_first_due
+shows that the first pass can take all six, so the bound is exact.
+
+The prove task closes by k-induction at depth 2 with the helper invariants
+below, which name registers of gnl_det_pass. With them every property
+follows from one cycle to the next, and each helper is proved with the rest.
+
+============================  =================================================================
+Helper                        Meaning
+============================  =================================================================
+h_count, h_total, h_taken     The pass counter and the pass count of the module equal the
+                              passes taken and N, and no more than N are taken
+h_reducing, h_reduce_step     The reduction runs in cycles 1 to 5 after i_dwell_init, with
+                              step 5 - c due in cycle c
+h_reduce_bin, h_reduce_none   While step k is due, the start bin is the job's modulo
+                              2 CODE_CHIPS x 2^(k + 1), and no pass has been taken
+h_next_start                  After the reduction the start bin register holds
+                              (start_bin + taken x NUM_LANES) mod 2 CODE_CHIPS
+h_age                         The harness's dwell cycle count is never 0
+============================  =================================================================
+
+The bmc task checks the same assertions without the helpers to 12 steps,
+which take in the reset, the dwell start, the five reduction steps and the
+first four passes. It needs no register names, so it runs on any version of the module.
+The cover task runs to 12 steps.
+
+Each of the faults below was put into a copy of gnl_det_pass.sv and run
+against the prove and bmc tasks. The prove task ends UNKNOWN on each, because
+the induction step fails first, and the bmc task gives the trace.
+fsva_det_pass or fsva_det_pass_lanes128 fails on each fault as well.
+
+=========================================================  ===============================================
+Fault                                                      Outcome
+=========================================================  ===============================================
+Four reduction steps instead of five                       induction fails on h_reduce_step, and
+                                                           a_start_range and a_start_bin fail at step 7
+No clamp of the pass count at 2 CODE_CHIPS                 induction fails on h_total, and a_last_pass,
+                                                           a_first_pass and a_pass_offered fail at step 8
+A search pass offered while the reduction runs             induction fails on a_start_range, which fails at
+                                                           step 3
+The reduction runs on when its last step subtracts         induction fails on a_pass_offered, which fails
+                                                           at step 8 with a_first_pass
+A pass start wraps above 2 CODE_CHIPS instead of at it     induction fails on h_next_start, and
+                                                           a_start_range and a_start_bin fail at step 9
+=========================================================  ===============================================
+
 Results
 -------
 
 Every row below comes from one ``make formal FORMAL_JOBS=2`` at commit
 67505b6, the RTL of the Galileo E1 release, except the prove_free row, which
 comes from ``make formal FORMAL_PROOFS=fifo_order_prove_free FORMAL_EXTRA=1
-FORMAL_JOBS=1`` at the same commit. The tools were Yosys 0.69, SBY 0.68,
+FORMAL_JOBS=1`` at the same commit, and the det_pass rows, which come from
+``make formal FORMAL_PROOFS=det_pass FORMAL_JOBS=1`` with gnl_det_pass.sv of
+commit 36ffe40 at a load average of about 1.5. The tools were Yosys 0.69, SBY 0.68,
 Yices 2.7.0 and Bitwuzla 0.8.2 on the 8-core machine, with a limit of
 1,200 s per proof (3,000 s for prove_free). Other work kept the load average between 17 and 29, so a
 proof got about a third of a core and the wall times are about three times
@@ -707,6 +810,9 @@ nco_epoch    e1            3 channels, 31 chips,   smtbmc yices     k = 13      
 nco_epoch    e1_cover      as e1                   smtbmc yices     13 cycles   pass, 146 s (46)
 req_ack      prove         WIDTH 2                 abc pdr          unbounded   pass, 368 s (117)
 req_ack      cover         WIDTH 2                 smtbmc yices     60 steps    pass, 194 s (96)
+det_pass     prove         8 lanes, 1,023 chips    smtbmc bitwuzla  k = 2       pass, 2 s (2)
+det_pass     bmc           8 lanes, 1,023 chips    smtbmc bitwuzla  12 steps    pass, 3 s (3)
+det_pass     cover         8 lanes, 1,023 chips    smtbmc bitwuzla  12 steps    pass, 1 s (1)
 ===========  ============  ======================  ===============  ==========  ===================
 
 Seven tasks have since moved to other engines to save CPU time in CI. Every
@@ -865,9 +971,24 @@ fsva_nco_e1              gnl_trk                   The same chaining on an E1-B 
                                                    checked (60,000 pairs, 96 boundaries, 22 moves,
                                                    10 stale updates inside a moved interval, 17
                                                    moves dropped, splits at every boundary kind)
+fsva_det_pass            gnl_det_pass              The seven search pass properties at 8 lanes
+                                                   over 2,000 dwells, with start bins and counts
+                                                   drawn from all 15 bits and from the edges of
+                                                   the window and the pass count, segmented
+                                                   passes, aborts and test passes between dwells
+                                                   (430,740 passes, 357,570 of them from a
+                                                   start_bin of 2,046 or more, 1,208 clipped
+                                                   counts, 204 dwells without passes, 893 first
+                                                   passes timed from the dwell start)
+fsva_det_pass_lanes128   gnl_det_pass              The same at 128 lanes, as in the default build
+                                                   (24,426 passes, 980 clipped counts)
 =======================  ========================  ================================================
 
-Every test passes. fsva_nco_epoch, fsva_nco_e1, fsva_meas_epoch and
+Every test passes. fsva_det_pass and fsva_det_pass_lanes128 were run with
+``make test-NAME`` and in the second simulator with the command of ``make
+test-sim2``, on gnl_det_pass.sv of commit 36ffe40, and gave the counts above
+in the first. Every timed first pass came exactly six cycles after the dwell
+start. fsva_nco_epoch, fsva_nco_e1, fsva_meas_epoch and
 fsva_meas_refused_epoch were run again at commit 67505b6 with the test runner that ``make
 test-NAME`` calls, and gave the counts above. The other seven were not run
 again at that commit. The pop and drop counts of the FIFO tests are from

@@ -30,6 +30,9 @@ proofs=(
   "nco_epoch nco_epoch e1_cover"
   "req_ack req_ack prove"
   "req_ack req_ack cover"
+  "det_pass det_pass prove"
+  "det_pass det_pass bmc"
+  "det_pass det_pass cover"
 )
 
 # Proofs too long for CI, run only with FORMAL_EXTRA=1
