@@ -323,10 +323,14 @@ class SearchModel:
         result = dict(crossings=0, saturated=0, tests_run=0, tests_passed=0, peaks_verified=0, floor=0,
                       threshold=0, status="NOT_FOUND")
         peaks = [None] * 4
-        count = -(-job["bin_count"] // lanes)
+
+        # Any start bin is reduced, and a window of more than every bin searches each bin once
+        start_bin = job["start_bin"] % self.bins
+        count = -(-min(job["bin_count"], self.bins) // lanes)
         for p in range(count):
-            start = (job["start_bin"] + p * lanes) % self.bins
+            start = (start_bin + p * lanes) % self.bins
             cells, acq_mask, floor, threshold = self.run_pass(start, job["nc_ms"], 0, p == count - 1, p)
+            self.passes[-1]["pass"] = p
             for lane in range(lanes):
                 if acq_mask[lane] or p * lanes + lane >= job["bin_count"]:
                     continue
@@ -374,3 +378,18 @@ class SearchModel:
         order = sorted(range(4), key=lambda k: (peaks[k] is None, -(peaks[k] or {"value": 0})["value"], k))
         result["peaks"] = [result["slots"][k] for k in order]
         return result
+
+    def run_job(self, attempt=1, redwells=()):
+        """Every dwell of the job, from the attempt it was issued with. A dwell that verifies no peak is
+        followed by a re-dwell while attempt + 1 < attempts, each on the next (levels, capture SC) of
+        redwells. The result is that of the last dwell, with its attempt and capture SC."""
+        redwells = list(redwells)
+        while True:
+            result = self.run()
+            result.update(attempt=attempt, capture_sc=self.capture_sc)
+            if result["status"] == "VERIFIED" or attempt + 1 >= self.job.get("attempts", 1):
+                return result
+            if not redwells:
+                raise ValueError(f"re-dwell {attempt + 1} of the job has no snapshot to search")
+            self.levels, self.capture_sc = redwells.pop(0)
+            attempt += 1
