@@ -20,18 +20,34 @@ SNAP_WORDS = 1279
 RESULT_FIELDS = (("job", 3), ("tag", 16), ("status", 8), ("attempt", 4), ("saturated", 1), ("handoff", 1),
                  ("capture_sc", 64), ("peaks", 4 * 53), ("floor", 32), ("threshold", 32), ("crossings", 32),
                  ("tests_run", 3), ("tests_passed", 3), ("peaks_verified", 3), ("cycles", 32))
+# job_issue_t of gnl_pkg, most significant field first, with job_t's code_cfg_t as one field
+JOB_ISSUE_FIELDS = (("index", 3), ("attempt", 4), ("force_capture", 1), ("kind", 2), ("tag", 16), ("code", 106),
+                    ("centre_rate", 32), ("start_bin", 15), ("bin_count", 15), ("nc_ms", 7), ("a_tests", 3),
+                    ("b_needed", 3), ("v_ms", 5), ("verify_peaks", 3), ("alpha", 16), ("search_thresh_en", 1),
+                    ("new_capture", 1), ("handoff_en", 1), ("handoff_ch", 7), ("attempts", 4), ("penalty_ms", 16),
+                    ("confirm_ms", 16))
+SEQUENCES = ("start_reduce", "start_reduce_wide", "no_bins", "bins_over")
+
+# Record fields that the model predicts, every one but job, tag and cycles
+MODELLED = ("status_name", "attempt", "saturated", "handoff", "capture_sc", "floor", "threshold", "crossings",
+            "tests_run", "tests_passed", "peaks_verified")
 STATUS = {0x00: "ACQUIRED", 0x01: "VERIFIED", 0x02: "NOT_FOUND", 0x03: "CAPTURED", 0x04: "FALSE_ALARM",
           0x10: "ABORT_RESTART", 0x11: "ABORT_PARITY", 0x12: "ABORT_HOST", 0x13: "ABORT_NO_SNAP",
           0x14: "ABORT_RESET", 0x15: "ABORT_TIMEOUT"}
 
 
-def decode_result(text):
+def decode_fields(text, fields):
     value = int(text, 16)
-    width = sum(w for _, w in RESULT_FIELDS)
+    width = sum(w for _, w in fields)
     out = {}
-    for name, w in RESULT_FIELDS:
+    for name, w in fields:
         width -= w
         out[name] = (value >> width) & ((1 << w) - 1)
+    return out
+
+
+def decode_result(text):
+    out = decode_fields(text, RESULT_FIELDS)
     peaks = []
     for k in range(4):
         p = (out["peaks"] >> (53 * k)) & ((1 << 53) - 1)
@@ -129,6 +145,150 @@ def wrap_corner(index, job, want, lanes):
     return []
 
 
+def signal_corner(label, levels, chips, job, want):
+    """Say if a job that should verify the signal missed it, against a double-precision search."""
+    code_bin, dopp_bin = float_peak(levels, chips, job, 0, job["nc_ms"])
+    peak = want["peaks"][0]
+    if want["status"] != "VERIFIED" or min((peak["bin"] - code_bin) % 2046, (code_bin - peak["bin"]) % 2046) > 1:
+        return [f"the model's {label} ends {want['status']} with its best peak at bin {peak['bin']}, not verified at "
+                f"the signal's bin {code_bin} Doppler {dopp_bin}"]
+    return []
+
+
+def check_sequence(config, results, done, dwell_captures, load_chunks, issues, chips, want_chips):
+    """Search jobs in a row on one capture, each record against the model from its own descriptor."""
+    problems = []
+    lanes = config["lanes"]
+    jobs = config["searches"]
+    if len(results) != len(jobs):
+        problems.append(f"{len(results)} results for {len(jobs)} search jobs")
+    if chips is None:
+        return problems + ["no code was loaded, so no search can be modelled"]
+    wants = []
+    models = []
+    for index, (job, seen) in enumerate(zip(jobs, results)):
+        job["centre_rate"] = signed32(job["centre_rate"])
+        label = f"job {index} (start_bin {job['start_bin']}, bin_count {job['bin_count']}, attempts {job['attempts']})"
+
+        # Issue, tag and code load
+        attempt = 1
+        issued = [i for i in issues if i["chunk"] == index]
+        if len(issued) != 1:
+            problems.append(f"{label} issued {len(issued)} times before its result")
+        else:
+            attempt = issued[0]["attempt"]
+            if (attempt, issued[0]["force_capture"], issued[0]["index"]) != (1, 0, seen["job"]):
+                problems.append(f"{label} issued with attempt {attempt}, force_capture "
+                                f"{issued[0]['force_capture']} and entry {issued[0]['index']}, expected 1, 0 and "
+                                f"the record's entry {seen['job']}")
+        if seen["tag"] != job["tag"]:
+            problems.append(f"{label} result carries tag {seen['tag']:#x}, expected {job['tag']:#x}")
+        if load_chunks.count(index) != 1:
+            problems.append(f"{label} loaded its code {load_chunks.count(index)} times")
+
+        # The first job finds no snapshot and captures, later jobs search the
+        # snapshot held, and every re-dwell captures its own
+        own = [c for c in dwell_captures if c["chunk"] == index]
+        held = [c for c in dwell_captures if c["chunk"] < index]
+        first, redwells = (own[0] if own else None, own[1:]) if index == 0 else (held[-1] if held else None, own)
+        wants.append(None)
+        models.append(None)
+        if first is None:
+            problems.append(f"{label} has no completed capture to search")
+            continue
+        model = acq.SearchModel(job, lanes, config["code_chips"], first["levels"], want_chips, first["sc"])
+        try:
+            want = model.run_job(attempt, [(c["levels"], c["sc"]) for c in redwells])
+        except ValueError as error:
+            problems.append(f"{label}: {error}, {len(redwells)} re-dwell captures seen")
+            continue
+        want.update(status_name=want["status"], handoff=0, tests_run=min(want["tests_run"], 7),
+                    tests_passed=min(want["tests_passed"], 7))
+        wants[-1], models[-1] = want, (model, first["levels"])
+        if len(redwells) != want["attempt"] - attempt:
+            problems.append(f"{label} took {len(redwells)} re-dwell captures, the model re-dwells "
+                            f"{want['attempt'] - attempt} times")
+
+        # Passes, with the pass number of every search pass
+        group = [p for p in done if p.chunk == index]
+        want_passes = [(p["start_bin"], p["nc_ms"], p["snap_ms"], p["centre_rate"], p["last_pass"])
+                       for p in model.passes]
+        seen_passes = [(p.start_bin, p.nc_ms, p.snap_ms, p.rate, p.last) for p in group]
+        if seen_passes != want_passes:
+            k = next((k for k, (a, b) in enumerate(zip(seen_passes, want_passes)) if a != b),
+                     min(len(seen_passes), len(want_passes)))
+            problems.append(f"{label}: {len(seen_passes)} passes issued, the model issues {len(want_passes)}, first "
+                            f"difference at pass {k}: seen {seen_passes[k:k + 1]}, expected {want_passes[k:k + 1]}")
+        else:
+            numbers = [(k, p.number, want_pass["pass"]) for k, (p, want_pass) in enumerate(zip(group, model.passes))
+                       if "pass" in want_pass and p.number != want_pass["pass"]]
+            if numbers:
+                problems.append(f"{label}: search pass {numbers[0][0]} carries pass number {numbers[0][1]}, "
+                                f"expected {numbers[0][2]} ({len(numbers)} differ)")
+
+        # Every modelled field of the record
+        for name in MODELLED:
+            if seen[name] != want[name]:
+                problems.append(f"{label} {name} {seen[name]}, expected {want[name]}")
+        for k in range(4):
+            a, b = seen["peaks"][k], want["peaks"][k]
+            if (a["bin"], a["dopp"], a["value"]) != (b["bin"], b["dopp"], b["value"]):
+                problems.append(f"{label} peak slot {k}: seen {a}, expected bin {b['bin']} Doppler {b['dopp']} "
+                                f"value {b['value']}")
+
+        # A job over the same bins as an earlier one repeats its record apart from tag, entry and cycles
+        reference = job.get("reference")
+        if reference is not None and reference < len(results) and wants[reference] is not None:
+            fields = MODELLED + ("peaks",)
+            if [want[n] for n in fields] != [wants[reference][n] for n in fields]:
+                problems.append(f"the model's {label} result differs from that of job {reference}")
+            if [seen[n] for n in fields] != [results[reference][n] for n in fields]:
+                problems.append(f"{label} record differs from that of job {reference} beyond tag, entry and cycles")
+
+    return problems + sequence_corners(config, jobs, results, wants, models, chips)
+
+
+def sequence_corners(config, jobs, results, wants, models, chips):
+    """Say if a sequence missed the corner it was written for, on the model's own results."""
+    problems = []
+    lanes = config["lanes"]
+    if not wants or wants[0] is None:
+        return ["the first job could not be modelled"]
+    problems += signal_corner("job 0", models[0][1], chips, jobs[0], wants[0])
+    kind = config["kind"]
+    if kind in ("start_reduce", "start_reduce_wide"):
+        raised = [job["start_bin"] for job in jobs if job["start_bin"] >= 2046]
+        if len(raised) < 2 or max(raised) < 14 * 2046:
+            problems.append(f"start bins {raised} do not reach 2,046 k for k up to 14")
+        wrapped = [k for k, job in enumerate(jobs) if job.get("reference") is None and k > 0]
+        for k in wrapped:
+            problems += wrap_corner(0, jobs[k], wants[k], lanes) if k < len(wants) and wants[k] else []
+        if kind == "start_reduce" and not wrapped:
+            problems.append("no window crosses bin 2,045")
+    elif kind == "no_bins":
+        empty = [k for k, job in enumerate(jobs) if job["bin_count"] == 0]
+        if not any(k < len(wants) and wants[k] and wants[k]["attempt"] > 1 for k in empty):
+            problems.append("no job over no bins re-dwells")
+        for k in empty:
+            if k >= len(results):
+                continue
+            seen = results[k]
+            counts = [seen[n] for n in ("floor", "threshold", "crossings", "tests_run", "tests_passed",
+                                        "peaks_verified", "saturated", "handoff")]
+            if seen["status_name"] != "NOT_FOUND" or any(counts):
+                problems.append(f"job {k} over no bins ended {seen['status_name']} with floor, threshold, crossings, "
+                                f"tests run and passed, peaks_verified, saturated and handoff {counts}, expected "
+                                f"NOT_FOUND and zeros")
+            if any(peak["value"] or peak["bin"] or peak["dopp"] for peak in seen["peaks"]):
+                problems.append(f"job {k} over no bins lists peaks {seen['peaks']}, expected four empty slots")
+    elif kind == "bins_over":
+        for k, job in enumerate(jobs[:len(models)]):
+            if models[k] and len([p for p in models[k][0].passes if "pass" in p]) != -(-2046 // lanes):
+                problems.append(f"the model searches job {k} over {job['bin_count']} bins in other than "
+                                f"{-(-2046 // lanes)} passes")
+    return problems
+
+
 def main():
     problems = []
     config = json.loads(pathlib.Path("acq_config.json").read_text())
@@ -152,6 +312,9 @@ def main():
     captures = []
     results = []
     events = []
+    dwell_captures = []
+    load_chunks = []
+    issues = []
     beat_errors = 0
     for line in lines:
         word = line.split()
@@ -168,10 +331,12 @@ def main():
                     problems.append(f"capture done with {len(snapshot)} snapshot words written")
                 problems += model.check_snapshot(sorted(snapshot.items()))
                 levels = acq.snapshot_levels([snapshot.get(a, 0) for a in range(SNAP_WORDS)])
+                dwell_captures.append(dict(sc=int(word[1]), levels=levels, chunk=len(results)))
         elif tag == "cb":
             load.append((int(word[1]), int(word[2])))
         elif tag == "load_done":
             loads.append(load)
+            load_chunks.append(len(results))
             config["loads"] = len(loads)
             addrs = [a for a, _ in load]
             seen = np.array([c for _, c in load], dtype=np.int64)
@@ -187,6 +352,7 @@ def main():
             if levels is None:
                 problems.append("a pass was issued with no completed capture in the snapshot")
             queue.append(Pass([int(w) for w in word[1:8]], levels, chips, config))
+            queue[-1].chunk = len(results)
             events.append("pass")
         elif tag == "ct":
             beat = [int(w) for w in word[1:]]
@@ -213,10 +379,16 @@ def main():
             events.append("res")
         elif tag == "cap_start":
             events.append("cap_start")
+        elif tag == "job":
+            issues.append(dict(decode_fields(word[1], JOB_ISSUE_FIELDS), chunk=len(results)))
     if beat_errors > SHOWN:
         problems.append(f"{beat_errors} corner-turn beats differ in all")
     if queue:
         problems.append(f"{len(queue)} passes did not stream all their beats")
+
+    if config["kind"] in SEQUENCES:
+        problems += check_sequence(config, results, done, dwell_captures, load_chunks, issues, chips, want_chips)
+        return report(problems, config, results, loads, done, logged_records(), [])
 
     # Pass rules of the search geometry
     search_passes = [p for p in done if p.nc_ms == job["nc_ms"]]
@@ -350,10 +522,36 @@ def main():
         problems.append(f"{len(searches)} search results for {len(jobs_searched)} search jobs, or the search could "
                         f"not be modelled (no snapshot or code before its passes)")
 
-    # Ring records against the results handed to the record master
-    logged = []
-    if pathlib.Path("records.txt").exists():
-        logged = [record_bytes(line) for line in pathlib.Path("records.txt").read_text().splitlines() if line.strip()]
+    # Where the signal is, in double precision, against the search's best peak
+    peak_text = ""
+    if levels is not None and chips is not None and job["bin_count"] == 2046 and len(records) >= 2:
+        code_bin, dopp_bin = float_peak(levels, chips, job, 0, job["nc_ms"])
+        peak = records[1]["peaks"][0]
+        peak_text = f", model peak bin {code_bin} Doppler {dopp_bin}, record peak bin {peak['bin']} Doppler " \
+                    f"{peak['dopp']}"
+        dopp_slack = 1 if config["kind"] in ("midbin", "bitflip") else 0
+        if (min((peak["bin"] - code_bin) % 2046, (code_bin - peak["bin"]) % 2046) > 1
+                or abs(peak["dopp"] - dopp_bin) > dopp_slack):
+            problems.append(f"best peak at bin {peak['bin']} Doppler {peak['dopp']}, the model's is at "
+                            f"bin {code_bin} Doppler {dopp_bin}")
+        if config["kind"] == "straddle" and code_bin not in (2044, 2045, 0, 1):
+            problems.append(f"the signal sits at bin {code_bin}, not across the millisecond boundary")
+    if config["kind"] == "queue":
+        order = [e for e in events if e in ("res", "cap_start")]
+        if order[:4] != ["cap_start", "res", "res", "cap_start"]:
+            problems.append(f"captures and results came as {order[:5]}, the second capture must follow the search")
+    return report(problems, config, records, loads, done, logged_records(), searches, peak_text)
+
+
+def logged_records():
+    if not pathlib.Path("records.txt").exists():
+        return []
+    return [record_bytes(line) for line in pathlib.Path("records.txt").read_text().splitlines() if line.strip()]
+
+
+def report(problems, config, records, loads, done, logged, searches, peak_text=""):
+    """Ring records against the results handed to the record master, then the verdict."""
+    job = config["search"]
     acq_records = [entry for entry in logged if entry[0] == "ACQ"]
     waiting = 1 if config["kind"] == "handoff" else 0
     if len(acq_records) != len(records) - waiting:
@@ -378,25 +576,7 @@ def main():
         if values != sorted(values, reverse=True):
             problems.append(f"record {k} lists its peaks as {values}, not strongest first")
 
-    # Where the signal is, in double precision, against the search's best peak
-    peak_text = ""
-    if levels is not None and chips is not None and job["bin_count"] == 2046 and len(records) >= 2:
-        code_bin, dopp_bin = float_peak(levels, chips, job, 0, job["nc_ms"])
-        peak = records[1]["peaks"][0]
-        peak_text = f", model peak bin {code_bin} Doppler {dopp_bin}, record peak bin {peak['bin']} Doppler " \
-                    f"{peak['dopp']}"
-        dopp_slack = 1 if config["kind"] in ("midbin", "bitflip") else 0
-        if (min((peak["bin"] - code_bin) % 2046, (code_bin - peak["bin"]) % 2046) > 1
-                or abs(peak["dopp"] - dopp_bin) > dopp_slack):
-            problems.append(f"best peak at bin {peak['bin']} Doppler {peak['dopp']}, the model's is at "
-                            f"bin {code_bin} Doppler {dopp_bin}")
-        if config["kind"] == "straddle" and code_bin not in (2044, 2045, 0, 1):
-            problems.append(f"the signal sits at bin {code_bin}, not across the millisecond boundary")
-    if config["kind"] == "queue":
-        order = [e for e in events if e in ("res", "cap_start")]
-        if order[:4] != ["cap_start", "res", "res", "cap_start"]:
-            problems.append(f"captures and results came as {order[:5]}, the second capture must follow the search")
-
+    summary = [r["status_name"] for r in records]
     for line in problems:
         print("MISMATCH", line)
     print(f"acquisition: {len(loads)} code loads, {len(done)} passes, {sum(len(p.beats) for p in done)} beats, "

@@ -59,6 +59,10 @@ CASES = {
     "handoff_e1": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
     "wrap": dict(cn0=50.0, doppler=1250.0, code=4.5, bits=None, centre=0.0),
     "wrap_wide": dict(cn0=48.0, doppler=1250.0, code=25.0, bits=None, centre=1250.0),
+    "start_reduce": dict(cn0=50.0, doppler=1250.0, code=4.5, bits=None, centre=0.0),
+    "start_reduce_wide": dict(cn0=48.0, doppler=1250.0, code=502.5, bits=None, centre=1250.0),
+    "no_bins": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
+    "bins_over": dict(cn0=50.0, doppler=1250.0, code=300.3, bits=None, centre=0.0),
 }
 
 # The E1 hand-off test: the hand-off channel's shadow holds E1-C, a second
@@ -77,6 +81,41 @@ def wrap_windows(kind, lanes):
     if kind == "wrap":
         return [(2046 - lanes - 2, 2 * lanes), (2046 - lanes + 2, lanes)]
     return [(2000, 100)]
+
+
+# Search jobs run one after another on the first job's capture, each submitted
+# once the record before it is in the ring. Each is (start_bin, bin_count,
+# attempts, reference), where reference is the earlier job whose record it
+# must repeat apart from tag, entry and cycles.
+#
+# start_reduce: a window around the signal near bin 4, then the same window
+# from start bins 2,046 k higher, and the first window of "wrap", whose last
+# pass holds the signal on wrapped lanes, again from 2,046 k higher. Every k
+# whose start still fits the 15 bits of JOB_BINS is taken from 1, 14, 15 and 16.
+# start_reduce_wide: one 128-lane pass from 50 bins below the signal, then k = 1 and 14.
+# no_bins: a window around the signal, then three jobs over no bins with one,
+# two and three attempts.
+# bins_over: full range as 2,046 bins, then as 2,100 and 32,767.
+START_BIN_MAX = (1 << 15) - 1
+SEQUENCES = ("start_reduce", "start_reduce_wide", "no_bins", "bins_over")
+
+
+def sequence_jobs(kind, lanes, signal_bin):
+    def raised(start, bin_count, reference, ks):
+        return [(start + 2046 * k, bin_count, 1, reference) for k in ks if start + 2046 * k <= START_BIN_MAX]
+
+    if kind == "start_reduce":
+        start, wrapped = (signal_bin - 3) % 2046, wrap_windows("wrap", lanes)[0][0]
+        jobs = [(start, 2 * lanes, 1, None)] + raised(start, 2 * lanes, 0, (1, 14, 15, 16))
+        reference = len(jobs)
+        return jobs + [(wrapped, 2 * lanes, 1, None)] + raised(wrapped, 2 * lanes, reference, (1, 14, 15, 16))
+    if kind == "start_reduce_wide":
+        start = (signal_bin - 50) % 2046
+        return [(start, 100, 1, None)] + raised(start, 100, 0, (1, 14))
+    if kind == "no_bins":
+        start = (signal_bin - lanes) % 2046
+        return [(start, 2 * lanes, 1, None), (start, 0, 1, None), (start, 0, 2, None), (start, 0, 3, None)]
+    return [(0, 2046, 1, None), (0, 2100, 1, 0), (0, START_BIN_MAX, 1, 0)]
 
 
 # Hand-off channel of the full-range search and how long it is traced tracking
@@ -103,6 +142,10 @@ def track_shadow(ch):
             (f"CH_LOOP_PLL_{ch}", loop["pll_k1"] | (loop["pll_k2"] << 16)),
             (f"CH_LOOP_FD_{ch}", loop["fll_k1"] | (loop["dll_k1"] << 16)),
             (f"CH_LOOP_CTRL_{ch}", loop["lock_thresh"] | (loop["alpha_log2"] << 16) | (loop["fll_en"] << 20)))
+
+
+def sequence_tag(index, prn):
+    return ((index + 1) << 8) | prn
 
 
 def rate_word(hz):
@@ -243,8 +286,8 @@ def main():
     # Signal: one PRN in 2 ADC steps of noise, with optional data bit flips
     rng = np.random.default_rng(args.seed)
     count = CAPTURE_SAMPLES + (5 + TRACK_MS) * 40920 * (args.kind in ("handoff", "handoff_e1"))
-    if args.kind == "captimeout":
-        # room for the search's own capture after the abandoned one, so the file does not wrap
+    if args.kind in ("captimeout", "no_bins"):
+        # room for a second capture, so the file does not wrap
         count += 22 * 40920
     bits = None
     if case["bits"]:
@@ -278,7 +321,7 @@ def main():
     write("JOB_CENTRE_RATE", rate_word(case["centre"]))
     write("JOB_BINS", 0 | (2046 << 16))
     nc, a_tests, b_needed, v_ms, peaks, alpha = args.nc, 3, 2, 1, 2, ALPHA
-    if args.kind == "wrap_wide":
+    if args.kind in ("wrap_wide", "start_reduce_wide"):
         nc, v_ms, alpha = 4, 3, 0x2800
     write("JOB_DWELL", nc | (a_tests << 8) | (b_needed << 12) | (v_ms << 16) | (peaks << 24))
     write("JOB_ALPHA", alpha)
@@ -400,6 +443,27 @@ def main():
         search_cycles = (passes * nc + len(windows) * peaks * a_tests * v_ms * 4) * 2100 + 20000
         ops.append(f"WAITRECS ACQ {1 + len(windows)} {capture_cycles + search_cycles}")
         expect_records = 1 + len(windows)
+    elif args.kind in SEQUENCES:
+        # The first search finds no snapshot and captures. Each later job is
+        # submitted once the record before it has reached the ring, and each
+        # may take half as long again as its passes, tests and captures need.
+        signal_bin = int(round(2 * (case["code"] - 2.5))) % 2046
+        sequence = sequence_jobs(args.kind, args.lanes, signal_bin)
+        for index, (start_bin, bin_count, attempts, _) in enumerate(sequence):
+            write("JOB_TAG", sequence_tag(index, args.prn))
+            write("JOB_BINS", start_bin | (bin_count << 16))
+            write("JOB_CTRL", attempts << 8)
+            write("JOB_SUBMIT", 0)
+            jobs.append("search")
+            if index == 0:
+                ops.append("SAMPLES samples.txt")
+            passes = -(-min(bin_count, 2046) // args.lanes)
+            captures = int(index == 0) + max(attempts, 1) - 1
+            dwells = max(attempts, 1)
+            search_cycles = (dwells * passes * nc + dwells * peaks * a_tests * v_ms * 4) * 2100 + 20000
+            ops.append(f"WAITRECS ACQ {index + 1} {captures * capture_cycles + 3 * search_cycles // 2}")
+            read("RING_WP_ACQ", index + 1, 0xFFFF)
+        expect_records = len(sequence)
     else:
         submit("capture")
         submit("search")
@@ -425,6 +489,11 @@ def main():
     if args.kind in ("wrap", "wrap_wide"):
         searches = [dict(search, start_bin=start_bin, bin_count=bin_count)
                     for start_bin, bin_count in wrap_windows(args.kind, args.lanes)]
+        search = searches[0]
+    if args.kind in SEQUENCES:
+        searches = [dict(search, start_bin=start_bin, bin_count=bin_count, attempts=attempts, reference=reference,
+                         tag=sequence_tag(index, args.prn))
+                    for index, (start_bin, bin_count, attempts, reference) in enumerate(sequence)]
         search = searches[0]
     if args.kind == "handoff":
         search.update(handoff_en=1, handoff_ch=HANDOFF_CH)
