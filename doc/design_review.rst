@@ -912,11 +912,27 @@ Review of release 1.2
        without it (``doc/implementation.rst``, Constraints).
      - ``make pnr-gnl_fe``, ``make synth``
    * - K4
-     - ``JOB_BINS`` is not range-checked. A job with ``start_bin`` of 2,046
-       or more reaches the acquisition unreduced, and a ``bin_count`` of 0
-       or above 2,046 gives passes that repeat bins or a last pass that is
-       masked whole, with a floor of 0.
-     - low
-     - None yet. No REFUSE cause covers it, and the README lists it as a
-       known issue.
-     - none
+     - ``JOB_BINS`` takes any 15-bit ``start_bin`` and ``bin_count``, and no
+       REFUSE cause covers either. A search from bin s + 2,046 k (3,996 for
+       s = 1,950) offered its passes unreduced, so the acquisition's start
+       bin assertion fired and the lanes held the wrong code phases. A job
+       over no bins went from the search straight to the pick, whose scan of
+       the earlier dwell was still complete, so it tested a slot of the
+       cleared peak list and, with alpha 0 and hand-off on, could end
+       ACQ_VERIFIED with a hand-off of bin 0. A ``bin_count`` above 2,046
+       ran passes that repeated bins, and from 32,641 at 128 lanes (fewer at
+       8 lanes) the pass count wrapped to none or too few.
+     - medium
+     - gnl_det_pass reduces the start bin modulo 2 CODE_CHIPS in five
+       compare-and-subtract steps at the start of each dwell and offers no
+       pass before they end. The pass count is ceil(min(bin_count,
+       2 CODE_CHIPS) / NUM_LANES), so a window of 2,046 bins or more searches
+       every bin once. A search without passes ends through the search-end
+       step, which restarts the pick scan (detection specification, Search
+       and Verification). Assertions check every pass's start bin and every
+       entry into the pick.
+     - ``det_model_start_mod``, ``det_model_no_bins``,
+       ``det_model_full_count`` and their 128-lane runs,
+       ``top_acq_start_reduce``, ``top_acq_start_reduce_wide``,
+       ``top_acq_no_bins``, ``top_acq_bins_over``, ``make formal``
+       (``det_pass``)

@@ -190,275 +190,295 @@ run the sample clock at a third of the core clock with the AGC and all three
 requantizer steps frozen (60, 85 and 27 for the L1 tracking, L1 acquisition
 and L5 streams).
 
-=======================  =====================================================================================
-Test                     What it shows
-=======================  =====================================================================================
-top_smoke                The sample path pops one sample per sample clock with SC rising by one, and the
-                         host port answers.
-top_regs                 Reset value of every register not fed by sample traffic, BUILD0 and BUILD1, RW
-                         field masks, RO writes refused and unchanged, W1C, WO reads as zero, staged
-                         64-bit pairs, ring pointers masked to the ring size, SLVERR on every hole, on
-                         partial strobes and on unaligned addresses with nothing changed and no refusal
-                         cause, a read and a write of JOB_TAG in the same cycle, and a refused ring size
-                         setting RING_CFG and REFUSED.
-top_regs_l1only          The same on the L1-only build.
-top_reset_alone          Sample reset alone in mid-traffic sets SAMPLE_RESTART and its interrupt, clears
-                         TIMEBASE.VALID and keeps core registers. Core reset alone clears them, and a read
-                         and a write presented in the first cycle after it complete (findings L1, L5).
-top_reset_record         A core reset with a record burst cut after three W beats and B responses delayed.
-                         The next job's record must arrive whole and the write pointer must move by one
-                         (finding L5).
-top_reset_sweep          Built with 12 L1 and 4 L5 channels and started from random power-up state. The
-                         simulator fills every word of the loop engine's state RAM with one value, and the
-                         line's seed gives a value with bit sync and seed pending set in ``sync``. Right
-                         after the shadow sweep the host starts channels 15, 11 and 10 on 50 dB-Hz signals
-                         with lock threshold 0, then sends NCO commits to the other 13 channels, 14 first
-                         and the rest in random order, each a few tens of cycles after the last, so many
-                         of them reach the loop engine before its own sweep. 12,000 cycles later every
-                         committed channel's status must read as after a reinit from cleared state (zero
-                         except the committed carrier rate), and the started channels' dumps, updates and
-                         correlation records must equal the chained models of a clean start.
-top_reset_sweep_l1only   The same on the L1-only build with 12 channels, starting channels 11, 10 and 9.
-top_reset_stall_sample   Five bursts of two or three sample resets a few core cycles apart, at seeded times
-                         under traffic (captures and a search queued, channel 0 tracking), and one more
-                         burst while the final search reads the snapshot. The core clock stops from up to
-                         three sample edges before each reset until two to six edges after it. Every pop
-                         must be the next ADC sample, or after a reset a later one taken after the
-                         release, so a missed FIFO reset shows as a repeated or unknown sample. The first
-                         sample after each burst must have been taken at most 20 samples after the release
-                         (one more for the ADC log). After each burst SAMPLE_RESTART and its interrupt are
-                         set, SAMPLES_LOST is clear and TIMEBASE.VALID is cleared. The third burst follows
-                         the second by 0.05 to 0.2 ms, so it finds a capture still waiting for its aligned
-                         start. Every capture in progress at a restart, waiting or writing, must end in an
-                         abort and its job in one ACQ_ABORT_RESTART record with zero results, every other
-                         capture must complete with its capture SC, and the search must take a capture of
-                         its own exactly when no valid snapshot is held. The checker fails if no restart
-                         hits a waiting capture, a writing capture or the search's own capture. The final
-                         capture and full-range search, every pair, the dumps and updates of channel 0
-                         (across the resets) and channel 1, and every record must equal the chained models
-                         fed with the popped samples.
-top_reset_stall_core     The same traffic with bursts of core resets while the sample clock is stopped
-                         around them. The first access after each burst lands in the first core cycle with
-                         the sample clock still stopped, registers read their reset values, the first
-                         sample after each reset has SC 0 and was taken after the reset, and no
-                         SAMPLE_RESTART or ACQ_ABORT_RESTART appears. After the last reset a capture, a
-                         full-range search and channel 1 are checked as above.
-top_reset_stall_mixed    Forty bursts, each a stalled sample reset, then a core reset of one to three cycles
-                         up to eight cycles after the core clock restarts (while the read side acknowledges
-                         the FIFO handshake), then a second sample reset three to five edges into a core
-                         clock stop that starts up to two cycles after the core reset. This is the order
-                         in which a stale acknowledge could close a write reset the read side never saw.
-                         The second sample reset is part of the core reset, so after every burst
-                         SAMPLE_RESTART, SAMPLES_LOST, TIMEBASE.VALID and the interrupt must be clear and no
-                         acquisition record may appear. The pops, the bound on the samples lost after the
-                         release and the final acquisition and tracking are checked as in
-                         top_reset_stall_core and top_reset_stall_sample.
-top_sample_path          About 21,800 samples of noise with a DC offset and a strong C/A signal on L1 and
-                         noise on L5. Every front-end output, every gnl_imit output (with its blank flag)
-                         and every L1 and L5 pair is compared with the model bit for bit, together with
-                         the pair SCs and the time marks (two adjacent mark samples flag once).
-top_sample_path_l1only   The same on the L1-only build, where L5 outputs and pairs must stay absent.
-top_mitigation           Blanker (T = 100, hold-off 4) and both notches tracking from 0 Hz (mu 4, r 6) on a
-                         1.1 MHz tone of 5 ADC steps over 0.42 steps of noise, plus 10%-duty pulses of 41
-                         samples every 410 at +1.5 MHz and 20 steps. Compared bit for bit as above.
-top_dc_escape            Blanker alone (T = 70, hold-off 4) on both bands, windows of 128 samples at L = 128,
-                         dc_shift 6 (L1) and 10 (L5). L1 I is stuck at +7 from the first sample and released
-                         to noise 4,146 samples later, and L5 takes a DC step of -6 ADC steps under 10%-duty
-                         pulses. Compared bit for bit as above. Within the specification's recovery bound
-                         (with pulses for L5, whose pulses enter the escape) the escape must end, the blanking
-                         must follow the pulses alone and the estimate must come within T less the noise.
-                         FE_STATUS dc_escape must rise and fall on each event, and the escape must never start
-                         under the L5 pulses before the step.
-top_snapshot             A capture job on 862,000 samples. The capture SC must be 40,920, the first aligned
-                         SC after the request, and all 1,279 snapshot words are compared with the model.
-top_acq_search           A capture job, then a search of C/A PRN 3 at 50 dB-Hz and 1,250 Hz over all 2,046
-                         bins with NC = 1 (256 passes at 8 lanes), alpha 4.5, two of three 1 ms tests.
-                         Every code buffer write, every pass and every corner-turn beat is compared with the
-                         model, and so are the search result's peaks, floor, threshold, crossings, test
-                         counts and status. Both results must reach the ring and each record must equal its
-                         ``acq_result_t`` in the layout of the interface page.
-top_acq_straddle         The same with the signal at code bins 2,045 and 0, across the millisecond boundary.
-top_acq_midbin           The same with the Doppler midway between bins 3 and 4.
-top_acq_edge             The same with the Doppler 40 Hz inside the lowest bin (-32).
-top_acq_bitflip          The same at 56 dB-Hz with a data-bit flip 0.3 ms into the first captured
-                         millisecond. The flip costs about 8 dB and spreads the peak over Doppler bins, and
-                         at 50 dB-Hz the signal fell below the largest noise cell of the 1 ms search, in the
-                         model and the design alike.
-top_acq_queue            A capture, a one-pass search, a capture queued behind it and five more captures
-                         fill the queue. The next submission must be refused with QUEUE_FULL alone, and the
-                         second capture must start only after the search's result.
-top_acq_restart          A sample reset 10 ms into a capture must end it with ABORT_RESTART. The search
-                         queued behind it finds no valid snapshot, so it must take a capture of its own.
-top_host_refusals        Every refusal cause of the REFUSE table, each alone where the rules allow (a search
-                         with NC, VERIFY and CODE_LEN faults at once reports all three). A job reserving a
-                         channel, RESERVED and BAD_CMD together, shadow writes to a reserved channel, and
-                         a second job naming it.
-top_host_commits         A start far ahead that stays pending, PENDING refusals, CANCEL, a start 2 ms ahead
-                         enabling the channel, configuration and NCO commits at the next epoch, DISABLE,
-                         the generation and kind in CH_STATE after each, and the two orders of a read and a
-                         write of one register in the same cycle.
-top_host_rings           Memory backpressure (40% AW, 50% W ready, B delays up to 30 cycles), an SLVERR on
-                         the second burst stopping the ring, a dropped record whose job still ends, re-arm
-                         rewriting the failed slot, and a full ring holding the engine until RING_RP moves
-                         (finding L3).
-top_adc_flags            A stuck bit on each band is flagged in FE_STATUS and clears when released, and a
-                         full-scale input sets ``saturated``.
-top_fifo_overflow        The core clock is stopped for 64 sample clocks, which is the only way to hold the
-                         core side because the sample path has no backpressure. SAMPLES_LOST must be set
-                         and clear on a write of one.
-top_model_stats          The statistics checks above.
-top_track_one            One L1 channel (C/A PRN 3, 45 dB-Hz, 1,250 Hz, data bits) programmed through its
-                         shadow registers and started at the true code phase. Every pair, every dump
-                         gnl_loop takes and every rate update with its generation must equal the chained
-                         models bit for bit for at least 20 full dumps, with no overrun, late update or
-                         dropped dump.
-top_track_all            The same with both L1 channels (PRN 3 and 17) and the L5 channel on their own
-                         signals at once.
-top_track_cmem           Memory-coded L1 and L5 channels track while the host rewrites a third code region
-                         with back-to-back ``CMEM_DATA`` writes (three stale rounds, then the code). The
-                         third channel then starts on that region, so a lost or reordered write shows in its
-                         dumps, and each of those writes must be answered within 124 cycles of an unheld
-                         one.
-top_host_vms             V of 21, 24 and 31 refused with VMS alone, with NC and VERIFY faults together, V of
-                         0 refused with VERIFY only, and V of 20 accepted.
-top_acq_order            A search whose signal enters the peak list last, so the slot order differs from the
-                         value order (the checker fails if it does not). The record must list the peaks
-                         strongest first, as the model does.
-top_acq_order48_s38      The peak-order stimulus at 48 dB-Hz with seed 38 and the code phase at 1,011.4 chips,
-                         which ended NOT_FOUND when the tests ran the DC loop at ``dc_shift`` = 4. At the
-                         tests' ``dc_shift`` of 10 it is checked bit for bit like top_acq_order, and the
-                         search must end VERIFIED, the model's outcome (see the measured results page).
-top_acq_order48_s42      The same with seed 42 at 1,010.4 chips, which must end VERIFIED.
-top_acq_order48_s43      The same with seed 43 at 1,010.4 chips, which must end VERIFIED.
-top_acq_timeout          A search with hand-off to channel 0 and a 2 ms confirmation window. Once the
-                         hand-off start is pending the sample clock stops. The job must end with
-                         ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
-                         (491,040 cycles each) plus 2 cycles after it parked, carrying the model's search
-                         result, and free its entry and the channel.
-top_acq_cap_timeout      Built with CORE_MS_CYCLES = 122,760, so that a core millisecond lasts about one
-                         sample millisecond at SAMPLE_DIV = 3, as in the product. A capture job with a
-                         search queued behind it, and the sample clock stops 5 ms into the capture. The
-                         capture job must end with an ACQ_ABORT_TIMEOUT record with zero peaks and counts
-                         between 63 and 64 core milliseconds plus 24 cycles after acceptance. The sample
-                         clock then runs again. The abandoned capture's late done must come before the
-                         search's own capture starts, and the search must end on its own snapshot with the
-                         model's result, with no third record.
-top_acq_wrap             Two searches on one capture, each with a last pass that crosses bin 2,045. The
-                         first runs from bin 2,036 over 16 bins, so its second pass holds bins 2,044, 2,045
-                         and 0 to 5, and the signal of top_acq_search moved to bin 3 lies in the wrapped
-                         lanes alone. The second is one noise-only pass from bin 2,040 over 8 bins. Every
-                         wrapped lane must be evaluated and counted in the floor. Both results, every pass
-                         and every corner-turn beat are compared with the model, and the checker fails if
-                         the model's first result is not VERIFIED on a wrapped bin or its second is not
-                         NOT_FOUND.
-top_acq_wrap_wide        At 128 lanes: a capture, then one search pass from bin 2,000 over 100 bins (NC = 4,
-                         two of three 3 ms tests, alpha 2.5) with a 48 dB-Hz signal at bin 45 and the job's
-                         centre rate at its Doppler. Lanes 46 to 99 hold bins 0 to 53 and must be evaluated,
-                         and the floor is the mean of all 128 lanes. Checked against the model like
-                         top_acq_wrap.
-top_track_seed           C/A PRN 3 at 45 dB-Hz and 1,250 Hz with a bit edge on every 20th code epoch, and
-                         the same satellite's L5 pilot with NH20, its code 2,345.678 L5 chips ahead of ten
-                         times the L1 phase. The L1 channel starts at the true phase on its reset gains. A
-                         seed before bit sync must be refused with BIT_SYNC alone. Once CH_STAT_FLAGS shows
-                         bit sync the host seeds the L5 channel, whose shadow holds 15 Hz PLL and 1 Hz DLL
-                         gains, and tracking runs 160 ms more, because the model's lock detector sets only
-                         after about 134 ms at these gains. The start request must be the loop model's
-                         seed from one of the last L1 states before it, the start must lie within 0.02 L5
-                         chip of ten times the L1 replica's error and within 0.5 chip of the signal, the
-                         seeded NH chip must be that of the first full dump's code period, and both
-                         channels' dumps and updates must equal the chained models bit for bit, locked and
-                         with bit sync at the end. About 0.9 s of samples at SAMPLE_DIV = 3, on the
-                         default testbench build.
-top_track_seed_defaults  The same with no gain ever written and 80 ms of L5 tracking. Both channels must
-                         read the reset loop words of their band (``CH_LOOP_*_RESET`` and
-                         ``CH_LOOP_*_RESET_L5`` in the register package) and track on them.
-top_full_search          At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
-                         NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
-                         channel tracking. Passes, beats and result against the acquisition model, the
-                         start request against the loop model's hand-off, and dumps and updates against the
-                         chained models.
-top_full_search_l1only   The same on the L1-only build.
-top_full_load            At 128 lanes, every channel of the build enabled at once at the product sample
-                         rate. Three run on LFSR codes and signals at their true phase, the others on
-                         stored codes and noise, and one more starts last, after its stored code was
-                         rewritten back to back under full load, each write answered within 124 cycles of
-                         an unheld one. The host starts the channels one after another a little ahead of
-                         SC, so their code epochs fall within a few pairs of each other. Every channel's
-                         dumps and updates, and every correlation record in the ring, against the chained
-                         models, with no dump dropped. The scheduler's once-per-pair assertion runs
-                         throughout.
-top_full_load_l1only     The same with 48 L1 channels on the L1-only build.
-top_full_spread          As top_full_load, with the host starts spread evenly over a millisecond, so the
-                         epochs are spread as satellites' code phases would spread them.
-top_full_spread_l1only   The same on the L1-only build.
-top_track_e1             Built with 3 L1 channels. One C/A, one E1-B and one E1-C channel at 45 dB-Hz on
-                         CBOC signals (random 4,092-chip stored codes, a data symbol per code period on E1-B,
-                         the 25-chip secondary code on E1-C), started by the host at the true phase and
-                         tracked for 150 ms, past the E1-C channel's secondary code sync. Every dump and
-                         update with its E1 fields (signal type, quarter, move, secondary count and phase),
-                         and every correlation and measurement record, against the chained models. The
-                         model's E1 channels must stay on the main peak with no move, each measurement
-                         epoch's chip must lie within 0.1 chip of the signal in the 4,092-chip code, and
-                         the E1-C channel's secondary chip must be the signal's once known. CH_STATE must
-                         show each start's signal type, and CH_STAT_E1 the secondary phase known on E1-C
-                         only.
-top_full_load_e1         As top_full_spread, with an E1-C signal channel at its true phase and eight E1-B
-                         and E1-C channels on noise, sharing four stored E1 codes, among the C/A channels.
-top_full_load_e1_l1only  The same mix on the L1-only build. Every E1 start must be refused with SIG_TYPE
-                         alone and leave its channel disabled, with no commit traced, while the other
-                         channels run as in top_full_load_l1only.
-top_e1_handoff           A two-pass search hands off to channel 0, whose shadow holds E1-C (stored 4,092-chip
-                         code, E1 taps). The start must be C/A with the job's code, and CH_STATE must show
-                         type 0. Beside it an E1-C channel runs on noise. Its E1 starts with the early tap
-                         at +86 or the late tap at -86 are refused with SPACING. Once it runs, a commit to
-                         C/A is refused with SIG_FIXED, a commit to a 1,023-chip code with SIG_FIXED and
-                         CODE_LEN, writes of E1_SEC_CODE and E1_SEC_LEN with SEC_CFG, and a seed from it
-                         with SEED_CH. No refusal may change CH_STATE or the E1 registers, and both
-                         channels' dumps and updates are checked against the chained models with exactly
-                         one commit traced for each.
-top_e1_move_cfg          An E1-C and an E1-B channel at 50 dB-Hz, each started half a chip off its signal on
-                         opposite side peaks, with E1_JUMP_LIMIT at 1 and a lock threshold of 8,192, so each
-                         asks for a move at its first locked block. On E1-C a configuration commit (new taps)
-                         arrives halfway through the moved interval and lands at its closing boundary, where
-                         the stale update from the opening dump is dropped. The move must still end there,
-                         one dump must report it, and the replica must move by 0.5 chip within 0.01 between
-                         the measurement epochs (one per millisecond) around it and by no more than 0.01 chip
-                         between any other two. On E1-B the commit lands at the opening boundary together
-                         with the update that asks for the move, so no dump may report a move and
-                         CH_STAT_E1 must count none. Dumps, updates and records against the chained models,
-                         with each commit placed where the traced dumps take its generation. The keep
-                         reinit of each configuration commit lets gnl_loop go on closing both loops, and
-                         the updates after the commit are held to the models like those before it.
-top_e1_move_split        Built with 4 L1 channels. Four E1 channels on side peaks as in top_e1_move_cfg, two
-                         moving early and two late, with code fractions a quarter chip apart, so that one move
-                         in each direction opens and closes at a split pair whatever sub-pair offset the run
-                         gives. Every replica must move by half a chip and end on the main peak, and
-                         CH_STAT_E1 must count one move with its direction.
-top_e1_refusals          The E1 refusals, each beside the nearest accepted request. On a disabled E1-B
-                         channel: early taps at +86 and +12 and a late tap at -86 refused with SPACING, +85
-                         and -85 accepted, a 1,023-chip code refused with CODE_LEN, signal type 3 with
-                         SIG_TYPE alone, and starts with the early tap at +86 or a 2,046-chip code. On the
-                         L5 channel, E1 with the reset taps and code length refused with SIG_TYPE, SPACING
-                         and CODE_LEN, and an E1 start with SIG_TYPE alone. E1_SEC_LEN of 33 refused and 32
-                         accepted while no E1-C channel runs. With an E1-B and an E1-C channel running on
-                         noise: both secondary code registers refused with SEC_CFG, commits that change the
-                         signal type (E1-C to E1-B, E1-B to C/A or 3) or the code length refused with
-                         SIG_FIXED and the causes of the new value, a commit with the early tap at +86
-                         refused with SPACING and one with narrower taps accepted, and seeds from both
-                         channels, taken once they have bit sync, refused with SEED_CH. Once E1-C is
-                         disabled, its status must read as after a reinit (no bit sync, zero prompt and E1
-                         fields), the registers take writes again, a seed from it is refused with SEED_CH
-                         and BIT_SYNC, an E1-C start far ahead blocks the registers while it is pending,
-                         and its CANCEL frees them. CH_STATE after every step, and the running channels'
-                         dumps and records against the chained models with the accepted commit placed as
-                         in top_e1_move_cfg and the disable after the last traced dump.
-top_e1_refusals_l1only   On the L1-only build, E1-B, E1-C and type 3 refused with SIG_TYPE in both
-                         COMMIT_CFG and START, together with SPACING for the reset taps and CODE_LEN for a
-                         1,023-chip code on E1, E1_SEC_LEN of 33 refused with SEC_CFG and 32 accepted. A C/A
-                         start from the same channel then runs, a commit to E1 on it is refused with
-                         SIG_TYPE, SIG_FIXED and CODE_LEN, and CH_STAT_E1 reads zero. Its dumps and records
-                         against the chained models.
-=======================  =====================================================================================
+=========================  =====================================================================================
+Test                       What it shows
+=========================  =====================================================================================
+top_smoke                  The sample path pops one sample per sample clock with SC rising by one, and the
+                           host port answers.
+top_regs                   Reset value of every register not fed by sample traffic, BUILD0 and BUILD1, RW
+                           field masks, RO writes refused and unchanged, W1C, WO reads as zero, staged
+                           64-bit pairs, ring pointers masked to the ring size, SLVERR on every hole, on
+                           partial strobes and on unaligned addresses with nothing changed and no refusal
+                           cause, a read and a write of JOB_TAG in the same cycle, and a refused ring size
+                           setting RING_CFG and REFUSED.
+top_regs_l1only            The same on the L1-only build.
+top_reset_alone            Sample reset alone in mid-traffic sets SAMPLE_RESTART and its interrupt, clears
+                           TIMEBASE.VALID and keeps core registers. Core reset alone clears them, and a read
+                           and a write presented in the first cycle after it complete (findings L1, L5).
+top_reset_record           A core reset with a record burst cut after three W beats and B responses delayed.
+                           The next job's record must arrive whole and the write pointer must move by one
+                           (finding L5).
+top_reset_sweep            Built with 12 L1 and 4 L5 channels and started from random power-up state. The
+                           simulator fills every word of the loop engine's state RAM with one value, and the
+                           line's seed gives a value with bit sync and seed pending set in ``sync``. Right
+                           after the shadow sweep the host starts channels 15, 11 and 10 on 50 dB-Hz signals
+                           with lock threshold 0, then sends NCO commits to the other 13 channels, 14 first
+                           and the rest in random order, each a few tens of cycles after the last, so many
+                           of them reach the loop engine before its own sweep. 12,000 cycles later every
+                           committed channel's status must read as after a reinit from cleared state (zero
+                           except the committed carrier rate), and the started channels' dumps, updates and
+                           correlation records must equal the chained models of a clean start.
+top_reset_sweep_l1only     The same on the L1-only build with 12 channels, starting channels 11, 10 and 9.
+top_reset_stall_sample     Five bursts of two or three sample resets a few core cycles apart, at seeded times
+                           under traffic (captures and a search queued, channel 0 tracking), and one more
+                           burst while the final search reads the snapshot. The core clock stops from up to
+                           three sample edges before each reset until two to six edges after it. Every pop
+                           must be the next ADC sample, or after a reset a later one taken after the
+                           release, so a missed FIFO reset shows as a repeated or unknown sample. The first
+                           sample after each burst must have been taken at most 20 samples after the release
+                           (one more for the ADC log). After each burst SAMPLE_RESTART and its interrupt are
+                           set, SAMPLES_LOST is clear and TIMEBASE.VALID is cleared. The third burst follows
+                           the second by 0.05 to 0.2 ms, so it finds a capture still waiting for its aligned
+                           start. Every capture in progress at a restart, waiting or writing, must end in an
+                           abort and its job in one ACQ_ABORT_RESTART record with zero results, every other
+                           capture must complete with its capture SC, and the search must take a capture of
+                           its own exactly when no valid snapshot is held. The checker fails if no restart
+                           hits a waiting capture, a writing capture or the search's own capture. The final
+                           capture and full-range search, every pair, the dumps and updates of channel 0
+                           (across the resets) and channel 1, and every record must equal the chained models
+                           fed with the popped samples.
+top_reset_stall_core       The same traffic with bursts of core resets while the sample clock is stopped
+                           around them. The first access after each burst lands in the first core cycle with
+                           the sample clock still stopped, registers read their reset values, the first
+                           sample after each reset has SC 0 and was taken after the reset, and no
+                           SAMPLE_RESTART or ACQ_ABORT_RESTART appears. After the last reset a capture, a
+                           full-range search and channel 1 are checked as above.
+top_reset_stall_mixed      Forty bursts, each a stalled sample reset, then a core reset of one to three cycles
+                           up to eight cycles after the core clock restarts (while the read side acknowledges
+                           the FIFO handshake), then a second sample reset three to five edges into a core
+                           clock stop that starts up to two cycles after the core reset. This is the order
+                           in which a stale acknowledge could close a write reset the read side never saw.
+                           The second sample reset is part of the core reset, so after every burst
+                           SAMPLE_RESTART, SAMPLES_LOST, TIMEBASE.VALID and the interrupt must be clear and no
+                           acquisition record may appear. The pops, the bound on the samples lost after the
+                           release and the final acquisition and tracking are checked as in
+                           top_reset_stall_core and top_reset_stall_sample.
+top_sample_path            About 21,800 samples of noise with a DC offset and a strong C/A signal on L1 and
+                           noise on L5. Every front-end output, every gnl_imit output (with its blank flag)
+                           and every L1 and L5 pair is compared with the model bit for bit, together with
+                           the pair SCs and the time marks (two adjacent mark samples flag once).
+top_sample_path_l1only     The same on the L1-only build, where L5 outputs and pairs must stay absent.
+top_mitigation             Blanker (T = 100, hold-off 4) and both notches tracking from 0 Hz (mu 4, r 6) on a
+                           1.1 MHz tone of 5 ADC steps over 0.42 steps of noise, plus 10%-duty pulses of 41
+                           samples every 410 at +1.5 MHz and 20 steps. Compared bit for bit as above.
+top_dc_escape              Blanker alone (T = 70, hold-off 4) on both bands, windows of 128 samples at L = 128,
+                           dc_shift 6 (L1) and 10 (L5). L1 I is stuck at +7 from the first sample and released
+                           to noise 4,146 samples later, and L5 takes a DC step of -6 ADC steps under 10%-duty
+                           pulses. Compared bit for bit as above. Within the specification's recovery bound
+                           (with pulses for L5, whose pulses enter the escape) the escape must end, the blanking
+                           must follow the pulses alone and the estimate must come within T less the noise.
+                           FE_STATUS dc_escape must rise and fall on each event, and the escape must never start
+                           under the L5 pulses before the step.
+top_snapshot               A capture job on 862,000 samples. The capture SC must be 40,920, the first aligned
+                           SC after the request, and all 1,279 snapshot words are compared with the model.
+top_acq_search             A capture job, then a search of C/A PRN 3 at 50 dB-Hz and 1,250 Hz over all 2,046
+                           bins with NC = 1 (256 passes at 8 lanes), alpha 4.5, two of three 1 ms tests.
+                           Every code buffer write, every pass and every corner-turn beat is compared with the
+                           model, and so are the search result's peaks, floor, threshold, crossings, test
+                           counts and status. Both results must reach the ring and each record must equal its
+                           ``acq_result_t`` in the layout of the interface page.
+top_acq_straddle           The same with the signal at code bins 2,045 and 0, across the millisecond boundary.
+top_acq_midbin             The same with the Doppler midway between bins 3 and 4.
+top_acq_edge               The same with the Doppler 40 Hz inside the lowest bin (-32).
+top_acq_bitflip            The same at 56 dB-Hz with a data-bit flip 0.3 ms into the first captured
+                           millisecond. The flip costs about 8 dB and spreads the peak over Doppler bins, and
+                           at 50 dB-Hz the signal fell below the largest noise cell of the 1 ms search, in the
+                           model and the design alike.
+top_acq_queue              A capture, a one-pass search, a capture queued behind it and five more captures
+                           fill the queue. The next submission must be refused with QUEUE_FULL alone, and the
+                           second capture must start only after the search's result.
+top_acq_restart            A sample reset 10 ms into a capture must end it with ABORT_RESTART. The search
+                           queued behind it finds no valid snapshot, so it must take a capture of its own.
+top_host_refusals          Every refusal cause of the REFUSE table, each alone where the rules allow (a search
+                           with NC, VERIFY and CODE_LEN faults at once reports all three). A job reserving a
+                           channel, RESERVED and BAD_CMD together, shadow writes to a reserved channel, and
+                           a second job naming it.
+top_host_commits           A start far ahead that stays pending, PENDING refusals, CANCEL, a start 2 ms ahead
+                           enabling the channel, configuration and NCO commits at the next epoch, DISABLE,
+                           the generation and kind in CH_STATE after each, and the two orders of a read and a
+                           write of one register in the same cycle.
+top_host_rings             Memory backpressure (40% AW, 50% W ready, B delays up to 30 cycles), an SLVERR on
+                           the second burst stopping the ring, a dropped record whose job still ends, re-arm
+                           rewriting the failed slot, and a full ring holding the engine until RING_RP moves
+                           (finding L3).
+top_adc_flags              A stuck bit on each band is flagged in FE_STATUS and clears when released, and a
+                           full-scale input sets ``saturated``.
+top_fifo_overflow          The core clock is stopped for 64 sample clocks, which is the only way to hold the
+                           core side because the sample path has no backpressure. SAMPLES_LOST must be set
+                           and clear on a write of one.
+top_model_stats            The statistics checks above.
+top_track_one              One L1 channel (C/A PRN 3, 45 dB-Hz, 1,250 Hz, data bits) programmed through its
+                           shadow registers and started at the true code phase. Every pair, every dump
+                           gnl_loop takes and every rate update with its generation must equal the chained
+                           models bit for bit for at least 20 full dumps, with no overrun, late update or
+                           dropped dump.
+top_track_all              The same with both L1 channels (PRN 3 and 17) and the L5 channel on their own
+                           signals at once.
+top_track_cmem             Memory-coded L1 and L5 channels track while the host rewrites a third code region
+                           with back-to-back ``CMEM_DATA`` writes (three stale rounds, then the code). The
+                           third channel then starts on that region, so a lost or reordered write shows in its
+                           dumps, and each of those writes must be answered within 124 cycles of an unheld
+                           one.
+top_host_vms               V of 21, 24 and 31 refused with VMS alone, with NC and VERIFY faults together, V of
+                           0 refused with VERIFY only, and V of 20 accepted.
+top_acq_order              A search whose signal enters the peak list last, so the slot order differs from the
+                           value order (the checker fails if it does not). The record must list the peaks
+                           strongest first, as the model does.
+top_acq_order48_s38        The peak-order stimulus at 48 dB-Hz with seed 38 and the code phase at 1,011.4 chips,
+                           which ended NOT_FOUND when the tests ran the DC loop at ``dc_shift`` = 4. At the
+                           tests' ``dc_shift`` of 10 it is checked bit for bit like top_acq_order, and the
+                           search must end VERIFIED, the model's outcome (see the measured results page).
+top_acq_order48_s42        The same with seed 42 at 1,010.4 chips, which must end VERIFIED.
+top_acq_order48_s43        The same with seed 43 at 1,010.4 chips, which must end VERIFIED.
+top_acq_timeout            A search with hand-off to channel 0 and a 2 ms confirmation window. Once the
+                           hand-off start is pending the sample clock stops. The job must end with
+                           ACQ_ABORT_TIMEOUT no sooner than 3 and no later than 4 core milliseconds
+                           (491,040 cycles each) plus 2 cycles after it parked, carrying the model's search
+                           result, and free its entry and the channel.
+top_acq_cap_timeout        Built with CORE_MS_CYCLES = 122,760, so that a core millisecond lasts about one
+                           sample millisecond at SAMPLE_DIV = 3, as in the product. A capture job with a
+                           search queued behind it, and the sample clock stops 5 ms into the capture. The
+                           capture job must end with an ACQ_ABORT_TIMEOUT record with zero peaks and counts
+                           between 63 and 64 core milliseconds plus 24 cycles after acceptance. The sample
+                           clock then runs again. The abandoned capture's late done must come before the
+                           search's own capture starts, and the search must end on its own snapshot with the
+                           model's result, with no third record.
+top_acq_wrap               Two searches on one capture, each with a last pass that crosses bin 2,045. The
+                           first runs from bin 2,036 over 16 bins, so its second pass holds bins 2,044, 2,045
+                           and 0 to 5, and the signal of top_acq_search moved to bin 3 lies in the wrapped
+                           lanes alone. The second is one noise-only pass from bin 2,040 over 8 bins. Every
+                           wrapped lane must be evaluated and counted in the floor. Both results, every pass
+                           and every corner-turn beat are compared with the model, and the checker fails if
+                           the model's first result is not VERIFIED on a wrapped bin or its second is not
+                           NOT_FOUND.
+top_acq_wrap_wide          At 128 lanes: a capture, then one search pass from bin 2,000 over 100 bins (NC = 4,
+                           two of three 3 ms tests, alpha 2.5) with a 48 dB-Hz signal at bin 45 and the job's
+                           centre rate at its Doppler. Lanes 46 to 99 hold bins 0 to 53 and must be evaluated,
+                           and the floor is the mean of all 128 lanes. Checked against the model like
+                           top_acq_wrap.
+top_acq_start_reduce       A search from bin 1 over 16 bins, with the signal of top_acq_wrap near bin 4,
+                           captures and verifies. The same window then runs from 2,047, 28,645, 30,691
+                           and 32,737 (2,046 k higher for k = 1, 14, 15 and 16). The first window of
+                           top_acq_wrap follows, then the same from 4,082, 30,680 and 32,726. Each job is
+                           submitted once the record before it is in the ring. Every pass with its pass
+                           number and every record field but job, tag and cycles are compared with the
+                           model, and each raised window must repeat its first window's record.
+top_acq_start_reduce_wide  At 128 lanes, a search from bin 950 over 100 bins with a 48 dB-Hz signal at
+                           bin 1,000 and the centre rate at its Doppler (NC = 4, two of three 3 ms tests,
+                           verify_peaks 2, alpha 2.5) captures and verifies. The same job then runs from
+                           2,996 and 29,594 (k = 1 and 14). Checked like top_acq_start_reduce.
+top_acq_no_bins            A search from bin 588 over 16 bins captures and verifies. Three jobs over no
+                           bins follow on its snapshot, with one, two and three attempts. Each must end
+                           ACQ_NOT_FOUND with zero floor, threshold, crossings, tests and peaks_verified
+                           and four empty slots. Only the job of three attempts re-dwells, so it must take
+                           one capture and record attempt 2 with that capture's SC.
+top_acq_bins_over          A full-range search captures and verifies, then the same range runs as 2,100
+                           and 32,767 bins. Each must issue the 256 passes of a full search, and its record
+                           must equal the model's and the first job's, within its wait bound and the
+                           watchdog.
+top_track_seed             C/A PRN 3 at 45 dB-Hz and 1,250 Hz with a bit edge on every 20th code epoch, and
+                           the same satellite's L5 pilot with NH20, its code 2,345.678 L5 chips ahead of ten
+                           times the L1 phase. The L1 channel starts at the true phase on its reset gains. A
+                           seed before bit sync must be refused with BIT_SYNC alone. Once CH_STAT_FLAGS shows
+                           bit sync the host seeds the L5 channel, whose shadow holds 15 Hz PLL and 1 Hz DLL
+                           gains, and tracking runs 160 ms more, because the model's lock detector sets only
+                           after about 134 ms at these gains. The start request must be the loop model's
+                           seed from one of the last L1 states before it, the start must lie within 0.02 L5
+                           chip of ten times the L1 replica's error and within 0.5 chip of the signal, the
+                           seeded NH chip must be that of the first full dump's code period, and both
+                           channels' dumps and updates must equal the chained models bit for bit, locked and
+                           with bit sync at the end. About 0.9 s of samples at SAMPLE_DIV = 3, on the
+                           default testbench build.
+top_track_seed_defaults    The same with no gain ever written and 80 ms of L5 tracking. Both channels must
+                           read the reset loop words of their band (``CH_LOOP_*_RESET`` and
+                           ``CH_LOOP_*_RESET_L5`` in the register package) and track on them.
+top_full_search            At 128 lanes, 48 L1 and 24 L5 channels: a capture, a full-range search (16 passes,
+                           NC = 1, two of three 1 ms tests) with hand-off to channel 5, and 5 ms of that
+                           channel tracking. Passes, beats and result against the acquisition model, the
+                           start request against the loop model's hand-off, and dumps and updates against the
+                           chained models.
+top_full_search_l1only     The same on the L1-only build.
+top_full_load              At 128 lanes, every channel of the build enabled at once at the product sample
+                           rate. Three run on LFSR codes and signals at their true phase, the others on
+                           stored codes and noise, and one more starts last, after its stored code was
+                           rewritten back to back under full load, each write answered within 124 cycles of
+                           an unheld one. The host starts the channels one after another a little ahead of
+                           SC, so their code epochs fall within a few pairs of each other. Every channel's
+                           dumps and updates, and every correlation record in the ring, against the chained
+                           models, with no dump dropped. The scheduler's once-per-pair assertion runs
+                           throughout.
+top_full_load_l1only       The same with 48 L1 channels on the L1-only build.
+top_full_spread            As top_full_load, with the host starts spread evenly over a millisecond, so the
+                           epochs are spread as satellites' code phases would spread them.
+top_full_spread_l1only     The same on the L1-only build.
+top_track_e1               Built with 3 L1 channels. One C/A, one E1-B and one E1-C channel at 45 dB-Hz on
+                           CBOC signals (random 4,092-chip stored codes, a data symbol per code period on E1-B,
+                           the 25-chip secondary code on E1-C), started by the host at the true phase and
+                           tracked for 150 ms, past the E1-C channel's secondary code sync. Every dump and
+                           update with its E1 fields (signal type, quarter, move, secondary count and phase),
+                           and every correlation and measurement record, against the chained models. The
+                           model's E1 channels must stay on the main peak with no move, each measurement
+                           epoch's chip must lie within 0.1 chip of the signal in the 4,092-chip code, and
+                           the E1-C channel's secondary chip must be the signal's once known. CH_STATE must
+                           show each start's signal type, and CH_STAT_E1 the secondary phase known on E1-C
+                           only.
+top_full_load_e1           As top_full_spread, with an E1-C signal channel at its true phase and eight E1-B
+                           and E1-C channels on noise, sharing four stored E1 codes, among the C/A channels.
+top_full_load_e1_l1only    The same mix on the L1-only build. Every E1 start must be refused with SIG_TYPE
+                           alone and leave its channel disabled, with no commit traced, while the other
+                           channels run as in top_full_load_l1only.
+top_e1_handoff             A two-pass search hands off to channel 0, whose shadow holds E1-C (stored 4,092-chip
+                           code, E1 taps). The start must be C/A with the job's code, and CH_STATE must show
+                           type 0. Beside it an E1-C channel runs on noise. Its E1 starts with the early tap
+                           at +86 or the late tap at -86 are refused with SPACING. Once it runs, a commit to
+                           C/A is refused with SIG_FIXED, a commit to a 1,023-chip code with SIG_FIXED and
+                           CODE_LEN, writes of E1_SEC_CODE and E1_SEC_LEN with SEC_CFG, and a seed from it
+                           with SEED_CH. No refusal may change CH_STATE or the E1 registers, and both
+                           channels' dumps and updates are checked against the chained models with exactly
+                           one commit traced for each.
+top_e1_move_cfg            An E1-C and an E1-B channel at 50 dB-Hz, each started half a chip off its signal on
+                           opposite side peaks, with E1_JUMP_LIMIT at 1 and a lock threshold of 8,192, so each
+                           asks for a move at its first locked block. On E1-C a configuration commit (new taps)
+                           arrives halfway through the moved interval and lands at its closing boundary, where
+                           the stale update from the opening dump is dropped. The move must still end there,
+                           one dump must report it, and the replica must move by 0.5 chip within 0.01 between
+                           the measurement epochs (one per millisecond) around it and by no more than 0.01 chip
+                           between any other two. On E1-B the commit lands at the opening boundary together
+                           with the update that asks for the move, so no dump may report a move and
+                           CH_STAT_E1 must count none. Dumps, updates and records against the chained models,
+                           with each commit placed where the traced dumps take its generation. The keep
+                           reinit of each configuration commit lets gnl_loop go on closing both loops, and
+                           the updates after the commit are held to the models like those before it.
+top_e1_move_split          Built with 4 L1 channels. Four E1 channels on side peaks as in top_e1_move_cfg, two
+                           moving early and two late, with code fractions a quarter chip apart, so that one move
+                           in each direction opens and closes at a split pair whatever sub-pair offset the run
+                           gives. Every replica must move by half a chip and end on the main peak, and
+                           CH_STAT_E1 must count one move with its direction.
+top_e1_refusals            The E1 refusals, each beside the nearest accepted request. On a disabled E1-B
+                           channel: early taps at +86 and +12 and a late tap at -86 refused with SPACING, +85
+                           and -85 accepted, a 1,023-chip code refused with CODE_LEN, signal type 3 with
+                           SIG_TYPE alone, and starts with the early tap at +86 or a 2,046-chip code. On the
+                           L5 channel, E1 with the reset taps and code length refused with SIG_TYPE, SPACING
+                           and CODE_LEN, and an E1 start with SIG_TYPE alone. E1_SEC_LEN of 33 refused and 32
+                           accepted while no E1-C channel runs. With an E1-B and an E1-C channel running on
+                           noise: both secondary code registers refused with SEC_CFG, commits that change the
+                           signal type (E1-C to E1-B, E1-B to C/A or 3) or the code length refused with
+                           SIG_FIXED and the causes of the new value, a commit with the early tap at +86
+                           refused with SPACING and one with narrower taps accepted, and seeds from both
+                           channels, taken once they have bit sync, refused with SEED_CH. Once E1-C is
+                           disabled, its status must read as after a reinit (no bit sync, zero prompt and E1
+                           fields), the registers take writes again, a seed from it is refused with SEED_CH
+                           and BIT_SYNC, an E1-C start far ahead blocks the registers while it is pending,
+                           and its CANCEL frees them. CH_STATE after every step, and the running channels'
+                           dumps and records against the chained models with the accepted commit placed as
+                           in top_e1_move_cfg and the disable after the last traced dump.
+top_e1_refusals_l1only     On the L1-only build, E1-B, E1-C and type 3 refused with SIG_TYPE in both
+                           COMMIT_CFG and START, together with SPACING for the reset taps and CODE_LEN for a
+                           1,023-chip code on E1, E1_SEC_LEN of 33 refused with SEC_CFG and 32 accepted. A C/A
+                           start from the same channel then runs, a commit to E1 on it is refused with
+                           SIG_TYPE, SIG_FIXED and CODE_LEN, and CH_STAT_E1 reads zero. Its dumps and records
+                           against the chained models.
+=========================  =====================================================================================
 
 The escape of the DC loop from blanking is also tested in gnl_fe's unit
 testbench, with windows of 128 samples. Every output and status value is

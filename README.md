@@ -9,7 +9,12 @@ Galileo E1-B or E1-C when the host starts it so. A shared loop engine closes
 the carrier and code loops. The host sees AXI4-Lite registers and an AXI4 master
 that writes result, measurement and correlation records into rings.
 
-This is release 1.3, which corrects release 1.2. A channel that the host
+This is release 1.4, which corrects the search window of an acquisition job.
+Every `start_bin` that `JOB_BINS` can hold is taken modulo 2,046, a
+`bin_count` of 2,046 or more searches every code bin once, and a job over no
+bins ends ACQ_NOT_FOUND without testing a peak.
+
+Release 1.3 corrected release 1.2. A channel that the host
 starts while the loop engine is still sweeping its state after a core reset
 starts from cleared loop state, a search window whose last pass wraps past
 bin 2,045 evaluates its wrapped bins, and every path between the core and
@@ -173,8 +178,9 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | False verification of a noise-only peak, two of three 3 ms tests at alpha 2.5 | the closed form of the detection specification, 1.214e-3 | 1.203e-3 over 4,190,208 peaks (ratio 0.990); with 10%-duty pulses 0 of 8 peaks and no cell steady over 19 ms beyond noise | `make test` (`stats_acq_false_verify`, `stats_acq_false_pulse`) |
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
+| Search windows from any 15-bit start bin, over no bins and over 2,046 bins or more, at 8 and 128 lanes | records equal to the model, a raised start bin searching the window of its reduced one | bit-exact, every raised window's record equal to its first window's, every job over no bins ACQ_NOT_FOUND with empty peaks | `make test` (`top_acq_start_reduce`, `top_acq_start_reduce_wide`, `top_acq_no_bins`, `top_acq_bins_over`, `det_model_start_mod`, `det_model_no_bins`, `det_model_full_count` and their 128-lane runs) |
 | Line and branch coverage, default build | 90% each | lines 98.3%, branches 96.6%, 26 of 26 cover points (fresh-clone CI run of commit 9f0df80) | `make coverage` |
-| Proofs at 4 lanes, 3 channels, 31-chip codes | all five proved | all 21 tasks pass on the final RTL in CI, 395 CPU s on two cores (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes, and the detection unit's passes at 8 lanes | all six proved | all 21 tasks pass on the final RTL in CI, 395 CPU s on two cores (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
 | Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent with eqy and M88 with a miter under the E1 code rate limit, M14 and M21 waived with reasons, on the final RTL in CI | `make mutants` |
 | Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 351,511 cells +13 ps, L1-only 332,756 cells +21 ps; paths between the clocks within their bound of half a core period by 709.5 ps or more (ideal clocks) | `make synth` |
 | Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 20.2 ps (gnl_fe, slow corner), least hold slack 5.2 ps (gnl_trk, fast corner); paths between the clocks of gnl_fe within their bound by 649.8 ps (slow corner) and 844.4 ps (fast corner) | `make pnr`, `make pnr-table` |
@@ -221,7 +227,9 @@ found by a probe or by reasoning.
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
 | Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, no netlist is simulated with timing, and at full size the crossing paths are timed by synthesis alone. `make gates-acq` is not in CI. The layouts of gnl_loop and gnl_acq sign off only with their own hold margins of 12 and 20 ps (`syn/pnr/config.mk`). At 15 ps gnl_loop missed setup by 33.7 ps, and at 10 ps gnl_acq missed hold by 6.5 ps at the fast corner, so a small change to either can make its layout fail again. gnl_fe synthesized on its own (`make synth-eq`) shows an estimate of -76 ps under the crossing bound, on sample-clock paths from `i_sample_rst_n` that have over 19 ns of slack in the detailed timing after synthesis and layout. Its layout meets every check, and the trials behind that reading are in `doc/implementation.rst`. |
-| Search window range | `JOB_BINS` is not range-checked and no REFUSE cause covers it. A `start_bin` of 2,046 or more reaches the acquisition unreduced (a simulation assertion of gnl_acq fires), and a `bin_count` of 0 or above 2,046 gives passes that repeat bins or a last pass masked whole, with a floor of 0. Software must keep `start_bin` below 2,046 and `bin_count` from 1 to 2,046. Found by reading the acquisition RTL, not yet changed. |
+| Record floor after a re-dwell | A re-dwell clears which peak was picked first but keeps its floor and threshold, so a job whose last dwell picks no peak (possible with `search_thresh_en`) records the floor and threshold of an earlier dwell, where the model gives 0. The detection specification's "first peak picked" does not say which dwell. Found by reading, not tested. |
+| Re-dwells per job | A job's first dwell is attempt 1, and the detection specification re-dwells while attempt + 1 < `attempts`, so a search that verifies nothing takes N - 1 dwells for `attempts` = N above 1, and `attempts` of 2 gives no re-dwell, as 1 does. The RTL and the model agree with the specification (`top_acq_no_bins`), which may not be what software expects of the field. Found by a test, not changed. |
+| Record cycle count | The record's `cycles` field is 32 bits and wraps after 8.7 s, which a search at NC = 64 over many attempts can exceed. The detection specification gives no saturation. Found by reading. |
 | Saturated dwells | A lane with several saturated cells offers the lowest Doppler bin among them, and the floor is low by what the saturated cells lost, so a saturated dwell can verify the wrong Doppler bin (`det_model_saturated`). |
 | Held code-memory writes at the top | Only `top_full_load` fills the code memory's write buffer at the top level (a 38-cycle hold). The unit tests reach the stated 124-cycle worst case. |
 | Decimation filter | Integrate and dump loses 3.9 dB at the edge of the C/A main lobe in the 2.046 Msps stream. |
