@@ -39,10 +39,24 @@ module gnl_det_mul #(
     end
   end
 
+  // The total's upper half is summed with and without a carry in and picked by
+  // the carry of the lower half, because a single add of the whole word misses
+  // the clock.
+  localparam int unsigned LO_W = P_W / 2;
+  localparam int unsigned HI_W = P_W - LO_W;
+
+  logic [  LO_W:0] sum_lo;
+  logic [HI_W-1:0] sum_hi;
+  logic [HI_W-1:0] sum_hi_carry;
+
+  assign sum_lo = {1'b0, pair_r[0][LO_W-1:0]} + {1'b0, pair_r[1][LO_W-1:0]};
+  assign sum_hi = pair_r[0][P_W-1:LO_W] + pair_r[1][P_W-1:LO_W];
+  assign sum_hi_carry = pair_r[0][P_W-1:LO_W] + pair_r[1][P_W-1:LO_W] + HI_W'(1);
+
   always_ff @(posedge i_clk) begin
     pair_r[0] <= part_r[0] + part_r[1];
     pair_r[1] <= part_r[2] + part_r[3];
-    o_p       <= pair_r[0] + pair_r[1];
+    o_p       <= {sum_lo[LO_W] ? sum_hi_carry : sum_hi, sum_lo[LO_W-1:0]};
   end
 
 `ifndef SYNTHESIS
