@@ -8,32 +8,28 @@ and the layout signs off at the slow (WC) and the fast (BC) corners. Every
 figure on this page was measured with the make target named beside it, and the
 tools behind each target are listed in ``tools/README.rst``.
 
-The RTL is that of commit 49139f5. Commit dc4fea9 has the same RTL but for
-one read in gnl_loop, which 49139f5 takes from a copy of the reinit flags
-padded to every channel index, and the constraints are the same at both.
-Every figure on this page was measured at dc4fea9, from one run of each
-target on four cores. The targets that read gnl_loop ran again at 49139f5
-and gave the same figures, and the gate-level acquisition search ran there
-too.
+The RTL is that of commit 084a0ed. It differs from the RTL of release 1.3
+(commit 49139f5) only in gnl_det, whose search window was corrected and whose
+drift multiplier now sums its total as a carry-select pair. Every figure on this page was measured at 084a0ed, from one run of each
+target in the order of the table below, unless it names another commit or
+comes from a trial. The trials (runs with changed constraints, margins or
+testbenches, made outside the repository) ran on earlier RTL and were not
+repeated.
 
-=====================================  =====================================  =================
-Figures                                Make target                            Commit
-=====================================  =====================================  =================
-Layout of all ten units                ``make pnr``, ``make pnr-table``       dc4fea9
-gnl_loop layout                        ``make pnr-gnl_loop``                  dc4fea9, 49139f5
-Unit synthesis and proofs              ``make synth-eq``                      dc4fea9
-gnl_loop synthesis and proof           ``make synth-eq-gnl_loop``             dc4fea9, 49139f5
-Full-size synthesis, both builds       ``make synth``                         dc4fea9, 49139f5
-Whole-build proofs, both builds        ``make synth-eq-top``                  dc4fea9, 49139f5
-Gate-level reset check                 ``make gates-synth``,                  dc4fea9, 49139f5
+=====================================  =====================================  ===========  =======
+Figures                                Make target                            Wall time    Threads
+=====================================  =====================================  ===========  =======
+Layout of all ten units                ``make pnr``, ``make pnr-table``       772 s        4
+Full-size synthesis, both builds       ``make synth``                         66 s         4
+Unit synthesis and proofs              ``make synth-eq``                      133 s        4
+Whole-build proofs, both builds        ``make synth-eq-top``                  348 s        4
+Gate-level reset check                 ``make gates-synth``,                  32 s, 2 s    4
                                        ``make gates-reset``
-Acquisition search on gates            ``make gates-acq``                     dc4fea9, 49139f5
-=====================================  =====================================  =================
+Acquisition search on gates            ``make gates-acq``                     1,671 s      4
+=====================================  =====================================  ===========  =======
 
-``make gates-acq`` passed at both commits, with the acquisition records of the
-netlist equal to those of the RTL and to the model (VERIFIED on bin 595,
-Doppler bin 2). On two cores the target took 27 minutes, 2,236 CPU seconds
-of them in the netlist's simulation.
+Every target passed. Each ran with ``JOBS=4``, and the gate-level
+simulations also with ``GATES_THREADS=4``.
 
 Constraints
 -----------
@@ -100,8 +96,6 @@ corner on a line of its own. ``make pnr-gnl_fe`` fails when either line is
 missing or negative. The synthesis targets print the worst crossing path in
 each direction, timed with ideal clocks.
 
-The figures below are from commit dc4fea9.
-
 .. list-table::
    :header-rows: 1
 
@@ -118,10 +112,10 @@ The figures below are from commit dc4fea9.
      - 662.6 sample to core, 830.6 core to sample
      - ``make synth-eq``
    * - Default build synthesis, ideal clocks
-     - 710.1 sample to core, 824.0 core to sample
+     - 709.9 sample to core, 816.5 core to sample
      - ``make synth``
    * - L1-only build synthesis, ideal clocks
-     - 709.5 sample to core, 820.7 core to sample
+     - 709.3 sample to core, 814.2 core to sample
      - ``make synth``
 
 The worst crossing path of the routed gnl_fe, at both corners, is the FIFO
@@ -129,9 +123,9 @@ word into the sample register (``u_fifo.mem_r`` through the read multiplexer
 to ``smp_r``), 350 ps of data path at the slow corner. The worst path from the
 core clock is the restart level of an AGC word handshake into its first
 synchronizer flop (155 ps and 848.9 ps of slack at the slow corner in
-``report_checks`` on the routed block of ``make pnr``). In both builds the
-worst path from the core clock is an AGC handshake level into its first
-synchronizer flop.
+``report_checks`` on the routed block of ``make pnr`` at commit dc4fea9,
+which was not run again here). In both builds the worst path from the core
+clock is an AGC handshake level into its first synchronizer flop.
 
 Two levels changed at one edge are seen at most one edge apart while they
 arrive less than one period of the capturing clock apart, less the flop's
@@ -154,7 +148,9 @@ one to ``u_fifo.g_wr_ptr_sync[2]`` has 19,367.7 ps of slack against the sample
 clock in ``report_checks`` on the synthesized netlist of ``make pnr``, and
 19,318.5 ps at the slow corner on the routed block. The same flop input also
 ends a crossing path from the read pointer, through the AND gate of the
-synchronous reset, with 846.7 ps of slack under the bound. The estimate gives
+synchronous reset, with 846.7 ps of slack under the bound. These three
+figures were read at commit dc4fea9 and not again, and gnl_fe, its
+constraints and its sign-off figures are the same here. The estimate gives
 each pin a single required time, and the trials below show that here it is set
 by the core-to-sample limit, to which the reset path is then held. They ran
 ``make synth-unit UNIT=gnl_fe`` with copies of ``gnl_fe.sdc`` outside the
@@ -180,8 +176,8 @@ synchronizer, shows no such path.
 Timing fixes
 ------------
 
-Two paths missed the clock when the units were first synthesized on their
-own, and gnl_time missed setup and hold in layout. All three were fixed in the
+Three paths missed the clock when their units were synthesized on their
+own, and gnl_time missed setup and hold in layout. All four were fixed in the
 RTL, and no unit computes any value differently.
 
 gnl_dfft (8 ps short)
@@ -193,6 +189,12 @@ gnl_dfft (8 ps short)
     The copy adds one cycle, so ``o_fl_valid`` now comes five cycles after the
     last write of a pass (``doc/spec/dfft.rst``). gnl_det delays the
     evaluation stream by 20 cycles, which still covers it.
+gnl_det (8 ps short)
+    The drift multiplier (``u_drift.u_mul``) summed its two pair sums into
+    the 80-bit product in one add, from ``pair_r`` to ``o_p``, which missed
+    the clock by 8 ps at commit 2b2c1c0, after the search window correction.
+    The upper half is now summed with and without a carry in and picked by
+    the carry of the lower half, with the same latency.
 gnl_loop (37 ps short)
     The three readies (``o_seed_ready``, ``o_ho_ready``, ``o_dump_ready``)
     went through the priority mux and the channel compare of the dispatcher,
@@ -220,13 +222,12 @@ RAM macros
 
 The RAM wrappers (``doc/spec/lib.rst``) map every array above 4,096 bits to
 the fakeram or fakeregfile macro whose tiles, each grown by the 2 um placement
-halo, take the least floorplan area. At commit dc4fea9 the default build
-holds 114 macros with 64,222 square micrometres of macro area
-(``make synth``). On the earlier RTL where the choice was first
-measured it gave 107 macros and 62,021 square micrometres, against 60 macros
-and 109,611 square micrometres with the earlier fixed choice. Most of the
-saving is the corner-turn RAM, whose 512 x 40 banks take four
-fakeram7_128x64 each instead of two fakeram7_2048x39.
+halo, take the least floorplan area. The default build holds 114 macros with
+64,222 square micrometres of macro area (``make synth``). On the earlier RTL
+where the choice was first measured it gave 107 macros and 62,021 square
+micrometres, against 60 macros and 109,611 square micrometres with the earlier
+fixed choice. Most of the saving is the corner-turn RAM, whose 512 x 40 banks
+take four fakeram7_128x64 each instead of two fakeram7_2048x39.
 
 Register files in layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -266,10 +267,10 @@ Unit synthesis and equivalence
 
 Measured with ``make synth-eq`` at full size, which synthesizes each unit on
 its own with ``syn/gnl_unit.sdc`` (``syn/gnl_fe.sdc`` for gnl_fe) and proves
-the netlist equal to the unit's RTL. Every row is from commit dc4fea9, where
-the whole target took 143 s on four threads (from 2 s for gnl_dec to 31 s for
-gnl_time). Area is in square micrometres and includes the RAM macros. Slack is
-the synthesis estimate after placement wires, clock tree and port buffers.
+the netlist equal to the unit's RTL. The whole target took 133 s on four
+threads (from 2 s for gnl_dec to 25 s for gnl_time). Area is in square
+micrometres and includes the RAM macros. Slack is the synthesis estimate
+after placement wires, clock tree and port buffers.
 Synthesis trades spare time for area, so a met unit shows little slack.
 
 .. list-table::
@@ -318,10 +319,10 @@ Synthesis trades spare time for area, so a met unit shows little slack.
      - +91
      - equal
    * - gnl_det
-     - 33,629
-     - 10,328
-     - 5,385
-     - +6
+     - 33,665
+     - 10,314
+     - 5,390
+     - +1
      - equal
    * - gnl_trk
      - 54,248
@@ -356,6 +357,12 @@ of full adders and missed the clock by 16 ps. The unit's margin depends on
 how synthesis sizes the rest of it, and it was 36 ps before the E1
 missed-dump step and the reinit clear flag were added.
 
+gnl_det meets the clock by 1 ps, on a path from the job register to the
+slice products of the threshold multiplier (``job_r`` to
+``u_eval.u_thresh.part_r``). It missed by 8 ps before the drift multiplier's
+total was split (Timing fixes above), so a small change elsewhere in the unit
+can make it miss again.
+
 gnl_time used to miss the clock by 6 ps on a path from ``i_ch_enabled`` to
 ``o_ccfg_we``, which ran from port to port through the 72-way pick of the
 channel's enable bit, so the unit constraints left it only 20% of the period.
@@ -364,9 +371,9 @@ channel's enable bit, so the unit constraints left it only 20% of the period.
 Full-size synthesis
 -------------------
 
-Measured at commit dc4fea9 with ``make synth`` (``make synth-default`` and
+Measured with ``make synth`` (``make synth-default`` and
 ``make synth-l1only``) with the RAM wrappers mapped to the fakeram macros
-(``GNL_ASAP7_MACROS``). Each build took 36 s on four threads.
+(``GNL_ASAP7_MACROS``). Each build took 33 s on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -378,28 +385,30 @@ Measured at commit dc4fea9 with ``make synth`` (``make synth-default`` and
      - Slack (ps)
      - Macros
    * - default
-     - 351,511
-     - 84,031
-     - 116,073
-     - +13
+     - 350,787
+     - 84,056
+     - 116,023
+     - +49
      - 59 fakeram7_128x64, 9 fakeram7_256x256, 5 fakeram7_256x32, 2 fakeram7_2048x39, 39 fakeregfile_128x64
    * - l1only (EN_L5 = 0, EN_MPMON = 0)
-     - 332,756
-     - 83,818
-     - 107,534
-     - +21
+     - 331,708
+     - 83,825
+     - 107,491
+     - +23
      - 50 fakeram7_128x64, 9 fakeram7_256x256, 4 fakeram7_256x32, 2 fakeram7_2048x39, 35 fakeregfile_64x64
 
-In both builds the latest path runs through a notch filter of the L1
-interference mitigation, from the product register to the output
-(``u_imit_l1.g_notch[0].u_notch.prod_r`` to ``out_re_r`` in the default build,
-``g_notch[1]`` in the L1-only build). The 100 macros of the L1-only build
-take 58,076 square micrometres.
+In the default build the latest path runs from the output valid flag of an
+L1 notch filter to the low half-product register of an L5 notch
+(``u_imit_l1.g_notch[0].u_notch.out_valid_r`` to
+``g_imit_l5.u_imit_l5.g_notch[1].u_notch.lo_r``). In the L1-only build it runs
+between two stages of the tracking datapath (``u_trk.u_dp.s2_r`` to
+``u_trk.u_dp.ctl_r``). The 100 macros of the L1-only build take 58,076
+square micrometres.
 
 ``make synth-eq-top`` synthesizes each shipped build whole, with the same
 script and constraints as ``make synth``, and proves the netlist equal to the
-RTL in one proof. It ran at commit dc4fea9 (``make synth-eq-top-default``
-and ``make synth-eq-top-l1only``, 182 s and 168 s on four threads). The macros
+RTL in one proof (``make synth-eq-top-default`` and
+``make synth-eq-top-l1only``, 186 s and 162 s on four threads). The macros
 (114 in the default build, 100 in the L1-only build) are compared at their
 pins. The proof runs with both clocks, so glitches on clocks and resets and
 the clock-domain crossings are not checked, and values the RTL leaves unknown
@@ -430,8 +439,8 @@ negative at either corner, and the routed netlist is proved equal to the RTL.
 gnl_fe, the one unit with both clocks, must also show the worst slack of its
 crossing paths at both corners, and it must not be negative.
 ``make pnr-table`` prints the table below from the units' reports. Every row
-is from one run of ``make pnr`` at commit dc4fea9, which took 823 s on four
-threads (from 41 s for gnl_dec to 120 s for gnl_loop).
+is from one run of ``make pnr``, which took 772 s on four threads (from 35 s
+for gnl_dec to 121 s for gnl_time).
 
 .. list-table::
    :header-rows: 1
@@ -493,10 +502,10 @@ threads (from 41 s for gnl_dec to 120 s for gnl_loop).
      - equal
      - 1 fakeram7_256x256
    * - gnl_det
-     - 49,476
-     - 13,373
-     - 124 / 36
-     - 690 / 8
+     - 47,407
+     - 13,323
+     - 54 / 40
+     - 661 / 9
      - clean
      - equal
      - none
@@ -534,19 +543,25 @@ corner (20.2 ps, from the port ``i_cfg[95]`` to the accumulator
 ``g_band[1].u_band.acc_q_r``), followed by gnl_loop (22.1 ps, from the port
 ``i_seed_valid`` to the dump register ``dump_r``) and gnl_time (51 ps, from
 the channel shadow's staging register to the response error flag
-``u_chan.resp_err_r``). Under the one-period bound the routed gnl_fe kept
-277 ps of setup slack at the slow corner (commit b33149e). The worst crossing
-path of gnl_fe meets its bound by 649.8 ps at the slow corner. The synthesis
-of gnl_loop at the layout size meets the clock by 3 ps by its estimate (39,998
+``u_chan.resp_err_r``). Under the one-period bound the routed gnl_fe kept 277
+ps of setup slack at the slow corner (commit b33149e). The worst crossing path
+of gnl_fe meets its bound by 649.8 ps at the slow corner. The synthesis of
+gnl_loop at the layout size meets the clock by 3 ps by its estimate (39,998
 cells), on a path from ``u_core.uop_r`` to ``u_core.u_mul.pp_r``. The
 synthesis of gnl_acq at the layout size misses it by 12 ps by its estimate
 (19,577 cells), from ``ext_active_r`` to the lane phase ``u_lanes.phase_r``,
 where the RTL before the lane-mask correction met it by 5 ps. The routed
-gnl_acq meets the clock with 199.9 ps to spare at the slow corner. The least
-hold slack is 5 ps, in gnl_code and gnl_trk at the fast corner. In gnl_trk it
-is a flop-to-flop path between two stages of the datapath's control pipeline
-(``u_dp.ctl_r``) whose capture flop sits later on the clock tree than its
-launch flop.
+gnl_acq meets the clock with 199.9 ps to spare at the slow corner. In the same
+way the synthesis of gnl_det at the layout size misses the clock by 11 ps by
+its estimate (33,397 cells), on the first pair add of the drift multiplier
+(``u_drift.u_mul.part_r`` to ``pair_r``), and the routed gnl_det meets it with
+54.1 ps to spare at the slow corner, from the port ``i_fl_lanes[2]`` to the
+reciprocal register ``u_eval.recip_r``. At commit 2b2c1c0, before the drift
+multiplier's total was split, the same synthesis met the clock by 9 ps and the
+routed block by 89.9 ps. The least hold slack is 5 ps, in gnl_code and gnl_trk
+at the fast corner. In gnl_trk it is a flop-to-flop path between two stages of
+the datapath's control pipeline (``u_dp.ctl_r``) whose capture flop sits later
+on the clock tree than its launch flop.
 
 The gnl_loop layout keeps 12 ps of hold margin before routing and the gnl_acq
 layout 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), where the
@@ -561,9 +576,8 @@ missed setup at the slow corner by 33.7 ps, from ``i_seed_valid`` to
 ``ho_r[134]`` through about twenty hold buffers (WC -33.7 / 55.6 ps,
 BC 239.7 / 13.2 ps, otherwise clean and equal). With 12 ps, given on the make
 command line (``make pnr-gnl_loop HOLD_SLACK_MARGIN_gnl_loop=12``), every
-target was met, and the run at commit dc4fea9 gave the same figures. So a
-small change to gnl_loop can make its layout fail again on one side or the
-other.
+target was met, as it is in the table above. So a small change to gnl_loop
+can make its layout fail again on one side or the other.
 
 In gnl_acq, the default 10 ps left the fast corner 6.5 ps short of hold from
 the port ``i_snap_wdata[44]`` to the write-data pin of a snapshot RAM tile
@@ -575,17 +589,18 @@ corner), and its RTL differs only in the lane mask, so this margin depends on
 placement more than on the RTL.
 
 Note that gnl_time still needs far more hold buffers than the other units:
-about 13,900 after clock tree synthesis and 8,900 more after global routing at
-commit dc4fea9, against 11,500 and 2,400 in gnl_trk (release 1.1 took 13,300
-and 5,600 in gnl_time). The unit constraints launch an input 20 ps after an
-ideal clock edge, while the registers of gnl_time capture about 200 ps after
-that edge through the unit's own clock tree (190 to 220 ps at the slow corner
-after routing), so every flop fed from a port needs that delay added. Before
-the fix, about 7,400 such flops sat behind the three wide record inputs and
-repair ran out of buffers (15,204, with 124 ps of hold still missing). A trial
-outside the repository timed the ports against a virtual clock with the spread
-of the unit's own clock latency (80.9 ps early, 356.2 ps late), which made
-hold worse (-259 ps at BC), so the constraints were left as they are.
+about 13,900 after clock tree synthesis and 8,900 more after global routing,
+against 11,500 and 2,400 in gnl_trk (release 1.1 took 13,300 and 5,600 in
+gnl_time). The unit constraints launch an input 20 ps after an ideal clock
+edge, while the registers of gnl_time capture about 200 ps after that edge
+through the unit's own clock tree (190 to 220 ps at the slow corner after
+routing, read at commit dc4fea9), so every flop fed from a port needs that
+delay added. Before the fix, about 7,400 such flops sat behind the three wide
+record inputs and repair ran out of buffers (15,204, with 124 ps of hold still
+missing). A trial outside the repository timed the ports against a virtual
+clock with the spread of the unit's own clock latency (80.9 ps early, 356.2 ps
+late), which made hold worse (-259 ps at BC), so the constraints were left as
+they are.
 
 Gate level
 ----------
@@ -599,12 +614,12 @@ models.
 both resets for 40 core cycles, releases them, and checks for 400 core cycles
 that every control output is known: the AXI valid and ready outputs, the
 record master's valids and ``o_m_axi_bready``, ``o_irq``, ``o_pps`` and both
-AGC words. It passes on the netlist of commit dc4fea9 (351,511 cells, the
-figures of ``make synth-default``), where ``make gates-synth`` took 34 s and
-the check about one second. A copy of the testbench outside the repository
-with the resets never asserted failed the same check on the netlist of commit
-cc94158, with the control outputs unknown in all 400 cycles, so the check does
-see unknown values.
+AGC words. It passes on the netlist (350,787 cells, the figures of
+``make synth-default``), where ``make gates-synth`` took 32 s and the check
+2 s. A copy of the testbench outside the repository with the resets never
+asserted failed the same check on the netlist of commit cc94158, with the
+control outputs unknown in all 400 cycles, so the check does see unknown
+values.
 
 ``make gates-acq`` runs the acquisition search (``top_acq_search`` at full
 size, as ``top_acq_search_full_macros``) on the netlist, from synthesis to
@@ -619,24 +634,26 @@ records of the two runs to be equal byte for byte, and then gives the RTL's
 trace and the netlist's records to the checker, which holds them to the
 transaction model's results.
 
-One run of the target at commit dc4fea9, pinned to two cores of the 8-core
-machine with two simulator threads, gave these results.
+One run of the target, pinned to four cores of the 8-core machine with four
+simulator threads, gave these results.
 
 ==========================  ===================================================
 Step                        Result
 ==========================  ===================================================
 Shell check                 elaborates with the top testbench
-Synthesis                   351,511 cells, clock met by 13 ps (estimate)
-RTL run                     passed, 58 CPU s to run
-Netlist run                 passed, 862,320 samples in 26 minutes (2,236 CPU s)
+Synthesis                   350,787 cells, clock met by 49 ps (estimate)
+RTL run                     passed, 63 CPU s to run
+Netlist run                 passed, 862,320 samples in 27 minutes (3,956 CPU s)
 Stimulus and ring records   equal byte for byte (captured and verified records)
 Check                       no problem, peak at code bin 595, Doppler bin 2, as
                             the model's
 ==========================  ===================================================
 
-The whole target took 27 minutes of wall time and passed. At commit b69d145,
-on the RTL of release 1.0, it had taken 120 minutes on a more heavily loaded
-machine.
+The whole target took 28 minutes of wall time and passed. At commit dc4fea9,
+pinned to two cores with two simulator threads, it had taken 27 minutes,
+2,236 CPU s of them in the netlist's simulation, so the two further threads
+gave no gain in wall time on the shared machine. At commit b69d145, on the
+RTL of release 1.0, it had taken 120 minutes on a more heavily loaded machine.
 
 What was not run
 ----------------
