@@ -650,7 +650,7 @@ Review of release 1.1
      - ``.ci/run`` pinned to two cores (``doc/verification.rst``, CI). With
        the E1 tests the pinned run had not ended after 165 minutes
        (stopped at 95 of 245 tests). After further cuts the
-       pinned run of release 1.3 passed in 63 minutes.
+       pinned run of release 1.4 passed in 66 minutes.
    * - H4
      - The loop engine's table numbers its entries by hand, with every branch
        target an absolute address, so inserting the E1 program would renumber

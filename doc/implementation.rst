@@ -10,8 +10,8 @@ tools behind each target are listed in ``tools/README.rst``.
 
 The RTL is that of commit 084a0ed. It differs from the RTL of release 1.3
 (commit 49139f5) only in gnl_det, whose search window was corrected and whose
-drift multiplier now sums its total as a carry-select pair. Every figure on this page was measured at 084a0ed, from one run of each
-target in the order of the table below, unless it names another commit or
+drift multiplier now sums its total as a carry-select pair. Every figure on
+this page was measured at 084a0ed, from one run of each target in the order of the table below, unless it names another commit or
 comes from a trial. The trials (runs with changed constraints, margins or
 testbenches, made outside the repository) ran on earlier RTL and were not
 repeated.
@@ -558,7 +558,10 @@ its estimate (33,397 cells), on the first pair add of the drift multiplier
 54.1 ps to spare at the slow corner, from the port ``i_fl_lanes[2]`` to the
 reciprocal register ``u_eval.recip_r``. At commit 2b2c1c0, before the drift
 multiplier's total was split, the same synthesis met the clock by 9 ps and the
-routed block by 89.9 ps. The least hold slack is 5 ps, in gnl_code and gnl_trk
+routed block by 89.9 ps. A trial that split every add of the multiplier and
+the drift's rate sum the same way met the clock by 9 ps at the layout size but
+missed it by 10 ps at full size (``make synth-eq-gnl_det``), on the pair add
+of the floor mean (``u_eval.u_mean``), so it was not taken. The least hold slack is 5 ps, in gnl_code and gnl_trk
 at the fast corner. In gnl_trk it is a flop-to-flop path between two stages of
 the datapath's control pipeline (``u_dp.ctl_r``) whose capture flop sits later
 on the clock tree than its launch flop.

@@ -1567,19 +1567,17 @@ cores save about 5 minutes of the mutant step. With both cuts the projected
 two-core run is about 23 to 26 minutes shorter than the 116 minutes above,
 before the new tests since then.
 
-With both cuts and the eight tests of release 1.3, ``.ci/run`` ran on a
-fresh clone of commit 9f0df80 pinned with ``taskset -c 0,1`` to two cores of
-the 8-core machine. A second fresh-clone run, pinned to four other cores,
-ran beside it for its first 43 minutes, and the machine was otherwise quiet.
-The two-core run passed 325 checks with none failing in 3,767 s (63
-minutes): 257 tests with the two listed known failures in a test step of
-3,361 s (4,399 CPU seconds in the tests), coverage (lines 98.3%, branches
-96.6%, 26 of 26 cover points), 21 proofs in 610 s beside the tests (395 CPU
-seconds) and 66 mutant rows in 406 s, with a build folder of 1.6 GB at the
-end. The four-core run passed the same 325 checks in 2,105 s, with a test
-step of 1,701 s. So on two cores CI now keeps within the 90-minute budget,
-by 27 minutes on this machine. Part of the gain against the 116 minutes
-above is the lighter load, which we did not measure apart.
+With both cuts and the tests of release 1.4, ``.ci/run`` ran on a fresh
+clone of commit 4782243 pinned with ``taskset -c 0,1`` to two cores of the
+8-core machine, while layouts, synthesis and the gate-level search ran on the
+other six. It passed 337 checks with none failing in 3,967 s (66 minutes):
+269 tests with the two listed known failures in a test step of 3,527 s
+(4,756 CPU seconds in the tests), coverage (lines 98.4%, branches 97.2%, 26
+of 26 cover points), 24 proofs in 736 s beside the tests (496 CPU seconds)
+and 66 mutant rows in 440 s, with a build folder of 1.6 GB at the end. The
+release 1.3 tree (commit 9f0df80) took 3,767 s on two cores and 2,105 s on
+four. So on two cores CI keeps within the 90-minute budget, by 24 minutes on
+this machine.
 
 Earlier measurements
 ~~~~~~~~~~~~~~~~~~~~

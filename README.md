@@ -144,10 +144,11 @@ packages and ccache and runs the CI set.
 The test command is `make test`. `.ci/run` runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants` and prints a
 closing line of passes and failures, and sizes itself to the cores it has.
-A fresh-clone run of `.ci/run` on commit 9f0df80, pinned to two cores of the
-8-core machine, passed 325 checks with none failing in 63 minutes, with a
-build folder of 1.6 GB at its end. Pinned to four cores beside it, the same
-checks passed in 35 minutes (`doc/verification.rst`, CI).
+A fresh-clone run of `.ci/run` on commit 4782243, pinned to two cores of the
+8-core machine, passed 337 checks with none failing in 66 minutes, with a
+build folder of 1.6 GB at its end. Its tests are those of this release, and
+its RTL lacks only the carry-select total of the detection unit's drift
+multiplier (`doc/verification.rst`, CI).
 
 ## Measured results
 
@@ -179,18 +180,15 @@ in `doc/results.rst`, `doc/results_tracking.rst`, `doc/implementation.rst`,
 | Tracking at the shipped sizes, 72 (48) channels at the product rate | no overrun, no lost dump | records bit-exact, no overrun, no dump lost | `make test` (`top_full_load`, `top_full_spread` and their L1-only runs) |
 | Full-range search at 128 lanes with hand-off, both builds | records equal to the model | bit-exact | `make test` (`top_full_search`, `top_full_search_l1only`) |
 | Search windows from any 15-bit start bin, over no bins and over 2,046 bins or more, at 8 and 128 lanes | records equal to the model, a raised start bin searching the window of its reduced one | bit-exact, every raised window's record equal to its first window's, every job over no bins ACQ_NOT_FOUND with empty peaks | `make test` (`top_acq_start_reduce`, `top_acq_start_reduce_wide`, `top_acq_no_bins`, `top_acq_bins_over`, `det_model_start_mod`, `det_model_no_bins`, `det_model_full_count` and their 128-lane runs) |
-| Line and branch coverage, default build | 90% each | lines 98.3%, branches 96.6%, 26 of 26 cover points (fresh-clone CI run of commit 9f0df80) | `make coverage` |
-| Proofs at 4 lanes, 3 channels, 31-chip codes, and the detection unit's passes at 8 lanes | all six proved | all 21 tasks pass on the final RTL in CI, 395 CPU s on two cores (seven tasks on faster engines, `doc/formal.rst`); scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
-| Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent with eqy and M88 with a miter under the E1 code rate limit, M14 and M21 waived with reasons, on the final RTL in CI | `make mutants` |
-| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 351,511 cells +13 ps, L1-only 332,756 cells +21 ps; paths between the clocks within their bound of half a core period by 709.5 ps or more (ideal clocks) | `make synth` |
+| Line and branch coverage, default build | 90% each | lines 98.4%, branches 97.2%, 26 of 26 cover points (fresh-clone CI run of commit 4782243) | `make coverage` |
+| Proofs at 4 lanes, 3 channels, 31-chip codes, and the detection unit's passes at 8 lanes | all six proved | all 24 tasks pass in CI, 496 CPU s on two cores (seven tasks on faster engines, `doc/formal.rst`); the detection unit's search passes proved unbounded for every 15-bit start bin and bin count; scheduler, epoch latch, NCO step (E1 dump boundaries and the one-interval half-chip move included) and job queue (exactly one record, and within a bound with or without samples) proved unbounded; FIFO order proved unbounded at 4 entries with the product's clock ratio, and with free clocks outside CI (known issues) | `make formal` |
+| Mutants | every one caught, at most two waived | 66 rows: 62 caught by their tests, M06 proved equivalent with eqy and M88 with a miter under the E1 code rate limit, M14 and M21 waived with reasons, in CI | `make mutants` |
+| Full-size synthesis at 491.04 MHz, ASAP7 slow corner | no negative slack | default 350,787 cells +49 ps, L1-only 331,708 cells +23 ps; paths between the clocks within their bound of half a core period by 709.3 ps or more (ideal clocks) | `make synth` |
 | Layout at 32 lanes, unit by unit | routed, no DRC, slack at both corners, equivalent | all ten units meet all four; least setup slack 20.2 ps (gnl_fe, slow corner), least hold slack 5.2 ps (gnl_trk, fast corner); paths between the clocks of gnl_fe within their bound by 649.8 ps (slow corner) and 844.4 ps (fast corner) | `make pnr`, `make pnr-table` |
 | Equivalence of the full-size netlists | proved | every unit and both whole builds | `make synth-eq`, `make synth-eq-top` |
-| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass (the search in 27 minutes on two cores, records equal to the RTL's and the model's) | `make gates-reset`, `make gates-acq` |
+| Netlist from unknown values, and the acquisition search on gates | control outputs known, records equal | both pass (the search in 28 minutes on four cores, records equal to the RTL's and the model's) | `make gates-reset`, `make gates-acq` |
 
-Every implementation figure above was measured at commit dc4fea9, and the
-targets that read gnl_loop (its layout and proof, both full-size builds, their
-proofs and the gate-level runs) again at commit 49139f5, whose RTL differs
-only in one padded read of gnl_loop, with the same figures (`doc/implementation.rst`). The layout
+Every implementation figure above was measured at commit 084a0ed (`doc/implementation.rst`). The layout
 build is over 40,000 cells, so `make pnr` lays out each unit on its own from
 one configuration (`syn/pnr/config.mk`, `syn/pnr/units.mk`) and the unit
 constraints (`syn/gnl_unit.sdc`, `syn/gnl_fe.sdc`). The tools behind each
@@ -226,7 +224,7 @@ found by a probe or by reasoning.
 | E1 dumps missed in a row | The loop follows E1 symbol timing across up to three dumps missed in a row, from the quarter index. Four or more in a row cannot be seen there, so the position falls behind by whole code periods until the next start (loop specification, Missed dumps). |
 | Replica module style | gnl_trk_replica carries no concurrent assertions on its invariants (edge count per sample, factor range), uses several unnamed bit ranges and constants, and gnl_trk_dp holds about 640 lines of logic, just past the 600-line split guide. Found in a reading of the E1 RTL and not yet changed. |
 | Mutant M88 | No legal stimulus can kill M88, and it is proved equivalent by a miter that assumes the E1 code rate limit and the scheduler's issue rules (doc/verification.rst). Two of its assumptions are taken from the tracking specification and not proved there (an enabled channel has been written by an earlier service, and a channel keeps its band), and it runs at 72 channels only. The whole mutant table was not run again after that proof went in, only M88 and M06 alone. |
-| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, no netlist is simulated with timing, and at full size the crossing paths are timed by synthesis alone. `make gates-acq` is not in CI. The layouts of gnl_loop and gnl_acq sign off only with their own hold margins of 12 and 20 ps (`syn/pnr/config.mk`). At 15 ps gnl_loop missed setup by 33.7 ps, and at 10 ps gnl_acq missed hold by 6.5 ps at the fast corner, so a small change to either can make its layout fail again. gnl_fe synthesized on its own (`make synth-eq`) shows an estimate of -76 ps under the crossing bound, on sample-clock paths from `i_sample_rst_n` that have over 19 ns of slack in the detailed timing after synthesis and layout. Its layout meets every check, and the trials behind that reading are in `doc/implementation.rst`. |
+| Implementation figures | No unit is laid out at full size, and fakeregfile_128x64 is shown to route with the column placement only on the wrapper alone. The L1-only and layout-size netlists are not simulated, no netlist is simulated with timing, and at full size the crossing paths are timed by synthesis alone. `make gates-acq` is not in CI. The layouts of gnl_loop and gnl_acq sign off only with their own hold margins of 12 and 20 ps (`syn/pnr/config.mk`). At 15 ps gnl_loop missed setup by 33.7 ps, and at 10 ps gnl_acq missed hold by 6.5 ps at the fast corner, so a small change to either can make its layout fail again. gnl_fe synthesized on its own (`make synth-eq`) shows an estimate of -76 ps under the crossing bound, on sample-clock paths from `i_sample_rst_n` that have over 19 ns of slack in the detailed timing after synthesis and layout. Its layout meets every check, and the trials behind that reading are in `doc/implementation.rst`. gnl_acq and gnl_det synthesized at the layout size miss the clock by 12 and 11 ps by the estimate (on the lane phase and on the drift multiplier's first pair add), and both meet it after layout, by 199.9 and 54.1 ps at the slow corner. For gnl_det two changes were tried: the carry-select total of the multiplier, which is in and took the full-size unit from -8 to +1 ps, and the same split on every add, which met at the layout size but missed by 10 ps at full size. |
 | Record floor after a re-dwell | A re-dwell clears which peak was picked first but keeps its floor and threshold, so a job whose last dwell picks no peak (possible with `search_thresh_en`) records the floor and threshold of an earlier dwell, where the model gives 0. The detection specification's "first peak picked" does not say which dwell. Found by reading, not tested. |
 | Re-dwells per job | A job's first dwell is attempt 1, and the detection specification re-dwells while attempt + 1 < `attempts`, so a search that verifies nothing takes N - 1 dwells for `attempts` = N above 1, and `attempts` of 2 gives no re-dwell, as 1 does. The RTL and the model agree with the specification (`top_acq_no_bins`), which may not be what software expects of the field. Found by a test, not changed. |
 | Record cycle count | The record's `cycles` field is 32 bits and wraps after 8.7 s, which a search at NC = 64 over many attempts can exceed. The detection specification gives no saturation. Found by reading. |
