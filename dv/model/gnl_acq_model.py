@@ -293,6 +293,11 @@ def offer(peaks, candidate, bins):
         peaks[smallest] = candidate
 
 
+def search_pass_count(bin_count, lanes, bins):
+    """Passes of a search window, which covers every bin at most once."""
+    return -(-min(bin_count, bins) // lanes)
+
+
 class SearchModel:
     """One dwell of a search job on one snapshot, as gnl_det runs it."""
 
@@ -326,7 +331,7 @@ class SearchModel:
 
         # Any start bin is reduced, and a window of more than every bin searches each bin once
         start_bin = job["start_bin"] % self.bins
-        count = -(-min(job["bin_count"], self.bins) // lanes)
+        count = search_pass_count(job["bin_count"], lanes, self.bins)
         for p in range(count):
             start = (start_bin + p * lanes) % self.bins
             cells, acq_mask, floor, threshold = self.run_pass(start, job["nc_ms"], 0, p == count - 1, p)

@@ -131,7 +131,7 @@ def float_peak(levels, chips, config, snap_ms, nc_ms):
 
 def wrap_corner(index, job, want, lanes):
     """Say if a wrapped-window case missed its corner on the model's own result."""
-    count = -(-job["bin_count"] // lanes)
+    count = acq.search_pass_count(job["bin_count"], lanes, 2046)
     last = (count - 1) * lanes
     last_start = (job["start_bin"] + last) % 2046
     wrapped = [(last_start + k) % 2046 for k in range(lanes) if last_start + k >= 2046 and last + k < job["bin_count"]]
@@ -283,9 +283,10 @@ def sequence_corners(config, jobs, results, wants, models, chips):
                 problems.append(f"job {k} over no bins lists peaks {seen['peaks']}, expected four empty slots")
     elif kind == "bins_over":
         for k, job in enumerate(jobs[:len(models)]):
-            if models[k] and len([p for p in models[k][0].passes if "pass" in p]) != -(-2046 // lanes):
+            full = acq.search_pass_count(2046, lanes, 2046)
+            if models[k] and len([p for p in models[k][0].passes if "pass" in p]) != full:
                 problems.append(f"the model searches job {k} over {job['bin_count']} bins in other than "
-                                f"{-(-2046 // lanes)} passes")
+                                f"{full} passes")
     return problems
 
 
@@ -392,14 +393,14 @@ def main():
 
     # Pass rules of the search geometry
     search_passes = [p for p in done if p.nc_ms == job["nc_ms"]]
-    count = -(-job["bin_count"] // lanes)
+    count = acq.search_pass_count(job["bin_count"], lanes, 2046)
     bins = [(job["start_bin"] + k * lanes) % 2046 for k in range(count)]
     seen_bins = [p.start_bin for p in search_passes[:count]]
     if "search" in config["jobs"] and config["kind"] not in ("restart",):
         if seen_bins != bins:
             problems.append(f"search passes start at bins {seen_bins[:8]}..., expected {bins[:8]}...")
         lasts = [p.last for p in search_passes[:count]]
-        if lasts != [0] * (count - 1) + [1]:
+        if lasts != [0] * (count - 1) + ([1] if count else []):
             problems.append("last_pass is not set on exactly the last search pass")
     for p in done:
         if p.snap_ms + p.nc_ms > 20:
